@@ -1,0 +1,526 @@
+.. =============================================================================
+.. interface.rst : Headway-LSU ports, protocols and registers
+.. =============================================================================
+
+==========================================
+Headway-LSU Interface Specification
+==========================================
+
+1. Block
+========
+
+Headway-LSU is the load-store unit of a 64-bit out-of-order RISC-V core. It
+takes up to four memory operations a cycle from rename and dispatch, executes
+loads on two load pipes and store addresses on two store pipes, and writes
+committed stores to the L1D through a committed store buffer (CSB) of 16 line
+entries. Loads may run ahead of older stores whose addresses are unknown. When
+such a guess is wrong the LSU asks the ROB to flush from the load.
+
+The block has one clock (``clk_i``) and one active-low reset (``rst_ni``),
+asserted asynchronously and released synchronously to ``clk_i``. Every port is
+sampled and driven on the rising edge of ``clk_i``.
+
+The memory model is chosen by the top-level parameter ``MemModel`` of type
+``hw_lsu_pkg::mem_model_e``. The two builds differ only in the rules of
+Section 8.
+
+The sizes in the table below are package parameters of ``hw_lsu_pkg``.
+
+=============== ======= ==================================================
+Parameter       Default Meaning
+=============== ======= ==================================================
+``LQ_DEPTH``    64      load queue entries
+``SQ_DEPTH``    48      store queue entries
+``CSB_DEPTH``   16      committed store buffer entries of 64 bytes
+``SSIT_DEPTH``  2048    store set ID table entries
+``LFST_DEPTH``  64      last fetched store table entries
+``ROB_ID_W``    9       ROB identifier width
+``PREG_W``      8       physical register tag width
+``PA_W``        56      physical address width
+=============== ======= ==================================================
+
+1.1 Operations and queue entries
+--------------------------------
+
+Each operation takes the queue entries and uses the issue ports given in the
+table below. The LQ and SQ are allocated in program order, and an entry is
+named by a pointer of index and wrap bit (``lq_ptr_t``, ``sq_ptr_t``).
+
+============== ========= ========= ===================================
+Operation      LQ entry  SQ entry  Issued on
+============== ========= ========= ===================================
+Load           yes       no        load issue
+Store          no        yes       store address and store data
+LR             yes       no        load issue
+SC, AMO        yes       yes       store address and store data
+FENCE, FENCE.I yes       no        not issued
+============== ========= ========= ===================================
+
+1.2 Timing notation
+-------------------
+
+The cycle in which a load issue handshake completes is L0. L1 to L4 are the
+four cycles after it. For a store address the issue cycle is S0. The cycle in
+which a dispatch group is accepted is D0.
+
+2. Ports
+========
+
+The table below lists every port group. Payload types are packed structs of
+``hw_lsu_pkg``. Unless stated otherwise an output is driven from a flop.
+
+=================== ==== ===================================================
+Group               Dir  Signals
+=================== ==== ===================================================
+Clock, reset        in   ``clk_i``, ``rst_ni``
+Dispatch            in   ``disp_valid_i[3:0]``, ``disp_slot_i[3:0]``
+                    out  ``disp_ready_o``, ``lq_tail_o``, ``sq_tail_o``
+Load issue          in   ``ld_issue_valid_i[1:0]``, ``ld_issue_i[1:0]``
+                    out  ``ld_issue_ready_o[1:0]``
+Store address issue in   ``st_issue_valid_i[1:0]``, ``st_issue_i[1:0]``
+                    out  ``st_issue_ready_o[1:0]``
+Store data          in   ``st_data_valid_i[1:0]``, ``st_data_i[1:0]``
+Load writeback      out  ``ld_wake_valid_o``, ``ld_wake_pdst_o``,
+                         ``ld_wb_valid_o``, ``ld_wb_o``,
+                         ``ld_cancel_valid_o``, ``ld_cancel_pdst_o`` (each
+                         ``[1:0]``), ``late_wb_valid_o``, ``late_wb_o``
+Completion          out  ``st_cmpl_valid_o[1:0]``, ``st_cmpl_rob_id_o[1:0]``,
+                         ``head_cmpl_valid_o``, ``head_cmpl_o``
+ROB                 in   ``rob_head_id_i``, ``ld_retire_cnt_i``,
+                         ``st_retire_cnt_i``, ``flush_valid_i``,
+                         ``flush_rob_id_i``
+                    out  ``replay_valid_o``, ``replay_rob_id_o``,
+                         ``head_busy_o``
+DTLB                out  ``dtlb_req_valid_o[3:0]``, ``dtlb_req_o[3:0]``
+                    in   ``dtlb_rsp_i[3:0]``, ``dtlb_refill_i``
+L1D load            out  ``l1d_ld_req_valid_o``, ``l1d_ld_req_o``,
+                         ``l1d_ld_tag_valid_o``, ``l1d_ld_tag_o`` (each
+                         ``[1:0]``)
+                    in   ``l1d_ld_rsp_valid_i[1:0]``, ``l1d_ld_rsp_i[1:0]``,
+                         ``l1d_mshr_free_i``, ``l1d_idle_i``
+L1D miss data       in   ``l1d_fill_valid_i``, ``l1d_fill_i``
+                    out  ``l1d_fill_ready_o``
+L1D write           out  ``l1d_wr_valid_o``, ``l1d_wr_o``
+                    in   ``l1d_wr_ready_i``, ``l1d_wr_done_valid_i``,
+                         ``l1d_wr_done_id_i``
+L1D write prefetch  out  ``l1d_pf_valid_o[1:0]``, ``l1d_pf_line_o[1:0]``
+L1D atomic          out  ``l1d_amo_valid_o``, ``l1d_amo_o``
+                    in   ``l1d_amo_ready_i``, ``l1d_amo_rsp_valid_i``,
+                         ``l1d_amo_rsp_i``
+L1D invalidation    in   ``l1d_inv_valid_i``, ``l1d_inv_line_i``
+Registers           in   ``reg_req_valid_i``, ``reg_req_i``
+                    out  ``reg_rsp_valid_o``, ``reg_rsp_rdata_o``
+=================== ==== ===================================================
+
+Valid/ready channels follow the usual rule: a transfer takes place in a cycle
+in which both are high, valid never depends on ready, and a valid that is not
+taken stays high with its payload unchanged.
+
+3. Core-side protocols
+======================
+
+3.1 Dispatch
+------------
+
+A group of up to four slots is offered with ``disp_valid_i``. Slot 0 is the
+oldest. Slots whose valid is low are skipped, and the valid slots need not be
+contiguous. The group is accepted in every cycle in which ``disp_ready_o`` is
+high, and the slots are then allocated (D0).
+
+Each slot carries the fields in the table below (``disp_slot_t``).
+
+=============== =====================================================
+Field           Meaning
+=============== =====================================================
+``op``          load, store, LR, SC, AMO, FENCE or FENCE.I
+``amo``         AMO function (AMO only)
+``size``        1, 2, 4 or 8 bytes
+``is_unsigned`` zero-extend the loaded value (loads only)
+``aq``, ``rl``  acquire and release bits (LR, SC, AMO)
+``fence_pred``  predecessor set, bits I, O, R, W from bit 3 to bit 0
+``fence_succ``  successor set, same order
+``fence_tso``   FENCE.TSO
+``rob_id``      ROB identifier
+``pdst``        destination register tag (loads, LR, SC, AMO)
+``pc``          program counter, used by the store-set predictor
+=============== =====================================================
+
+Slot *i* takes the LQ entry ``lq_tail_o`` plus the number of valid slots
+before it that take an LQ entry, and likewise for the SQ. The tails move past
+the allocated entries in D0, so the next group sees the new values in the
+following cycle.
+
+``disp_ready_o`` is a flop. It is high only when at least four LQ entries and
+four SQ entries are free after the allocations of the current cycle, and it is
+low in the cycle after a flush and in every cycle in which the store-set
+predictor writes its table. Slots presented in a cycle with ``flush_valid_i``
+are never allocated, whatever ``disp_ready_o`` shows, because every such slot
+is younger than the flush point.
+
+The scheduler may issue an operation no earlier than two cycles after D0.
+
+3.2 Load issue
+--------------
+
+A load or LR is issued once on either load pipe with ``ld_issue_i`` = {LQ
+pointer, base register value, 12-bit signed offset}. The address is base plus
+the sign-extended offset. ``ld_issue_ready_o[p]`` is a flop. It is lowered for
+one cycle whenever the LQ needs pipe *p* to replay a waiting load, and it is
+low during reset. The LSU replays loads internally, so a load is never issued
+twice.
+
+3.3 Store address and store data
+--------------------------------
+
+A store, SC or AMO is issued once on either store pipe with ``st_issue_i`` =
+{SQ pointer, base, 12-bit signed offset}. ``st_issue_ready_o[p]`` is a flop,
+lowered one cycle ahead when the SQ replays a store after a DTLB miss.
+
+The store data is given once on either store data port, ``st_data_i`` = {SQ
+pointer, 64-bit register value}. It is always accepted, may come before or
+after the address, and uses the low bytes of the value for narrow stores.
+
+3.4 Load writeback
+------------------
+
+Every load that may write back in L4 raises a speculative wakeup
+(``ld_wake_valid_o``, ``ld_wake_pdst_o``) in L2. Exactly two cycles after each
+wakeup the same pipe shows either a writeback (``ld_wb_valid_o``, ``ld_wb_o``
+= {pdst, ROB id, data}) or a cancel (``ld_cancel_valid_o`` with the same
+pdst). A cancel tells the scheduler to replay the consumers that it issued on
+the wakeup. A writeback on a load pipe port is always preceded by its wakeup.
+A load that hits in the L1D, or that is fully contained in one older store
+with data present, writes back in L4, four cycles after issue.
+
+Loads that finish later (miss data) and the results of LR, SC and AMO use the
+late port (``late_wb_valid_o``, ``late_wb_o``). The late port has no wakeup and
+is always accepted. Loaded data is zero- or sign-extended to 64 bits. The
+result of an SC is 0 on success and 1 on failure. An AMO returns the old value
+of its memory location, sign-extended for a word AMO.
+
+A load that is not flushed writes back exactly once, on a pipe port or on the
+late port. A writeback also completes the operation in the ROB.
+
+3.5 Completion
+--------------
+
+A store is reported complete on ``st_cmpl_valid_o[k]`` with its ROB id when
+its address and data are both present, its violation search has finished and
+it needs no work at the ROB head. Up to two stores are reported a cycle.
+
+Operations finished at the ROB head are reported on ``head_cmpl_valid_o`` with
+``head_cmpl_o`` = {ROB id, exception flag, cause, tval}. These are FENCE and
+FENCE.I (without exception) and every operation that faults. The LSU reports
+an operation there only while its ROB id equals ``rob_head_id_i``. The ROB
+takes the trap and flushes from the faulting operation. The exception causes
+are the RISC-V codes in the table below, and ``tval`` is the virtual address
+of the byte that faulted.
+
+========================== ==== =============================================
+Cause                      Code Raised by
+========================== ==== =============================================
+Load address misaligned    4    LR not naturally aligned
+Load access fault          5    DTLB access fault on a load or LR
+Store address misaligned   6    SC or AMO not naturally aligned
+Store access fault         7    DTLB access fault on a store, SC or AMO
+Load page fault            13   DTLB page fault on a load or LR
+Store page fault           15   DTLB page fault on a store, SC or AMO
+========================== ==== =============================================
+
+3.6 ROB
+-------
+
+``rob_head_id_i`` is the ROB id of the oldest operation not yet retired. ROB
+ids are ordered by their distance from it, and the ids of live operations span
+fewer than ``2**ROB_ID_W`` values.
+
+``ld_retire_cnt_i`` (0 to 4) retires that many of the oldest LQ-holding
+operations, and ``st_retire_cnt_i`` (0 to 2) that many of the oldest
+SQ-holding operations that are not yet retired, in the cycle it is shown. The
+ROB retires only completed operations. A retired store is committed: it is
+never flushed and it reaches the L1D through the CSB.
+
+``flush_valid_i`` with ``flush_rob_id_i`` kills every operation whose ROB id is
+equal to or younger than ``flush_rob_id_i``, in that cycle. Committed stores
+are never killed. Killed loads never write back, and a load killed in L2 or
+L3 may still show the cancel that follows its wakeup.
+
+``replay_valid_o`` with ``replay_rob_id_o`` asks the ROB to flush from that
+load, inclusive, because the load may have read a stale value. The ROB must
+issue that flush before it retires the load, unless an older flush has killed
+the load already. The LSU shows at most one request a cycle, always the oldest
+load found in that cycle.
+
+``head_busy_o`` is high while an atomic operation at the ROB head has been or
+may be performed by the L1D and has not yet retired. It rises one cycle before
+the atomic request is presented and falls after the operation retires. While
+it is high the ROB must not flush the head operation, so interrupts wait.
+
+4. Memory-side contracts
+========================
+
+4.1 DTLB
+--------
+
+Ports 0 and 1 belong to the load pipes and ports 2 and 3 to the store pipes.
+A request (``dtlb_req_o`` = {virtual page, store flag}) is made in L1 or S1,
+and the response ``dtlb_rsp_i`` = {hit, physical page, page fault, access
+fault} is returned combinationally in the same cycle. ``hit`` low is a miss,
+for which the DTLB starts a walk on its own. With ``hit`` high, a fault flag
+reports a fault, and otherwise the physical page is valid.
+
+``dtlb_refill_i`` is a one-cycle pulse that is sent when a walk finishes,
+successfully or with a fault. A lookup from the next cycle on sees the result.
+Every miss is followed by a refill pulse, and operations that missed are woken
+by any pulse.
+
+4.2 L1D loads
+-------------
+
+The load channel of each pipe follows the stages in the table below.
+
+===== ============================ =========================================
+Stage Signals                      Meaning
+===== ============================ =========================================
+L1    ``l1d_ld_req_valid_o``,      request with the page offset and the LQ
+      ``l1d_ld_req_o``             index as its ID
+L2    ``l1d_ld_tag_valid_o``,      physical page and kill for the request
+      ``l1d_ld_tag_o``             of the previous cycle
+L3    ``l1d_ld_rsp_valid_i``,      response for every request not killed:
+      ``l1d_ld_rsp_i``             hit with the 8 bytes of the aligned
+                                   doubleword, miss, or refused
+===== ============================ =========================================
+
+A killed request gets no response and takes no MSHR. A miss takes an MSHR and
+is answered later by exactly one miss-data transfer with the same ID, any
+number of cycles later but no earlier than the second cycle after the miss
+response. Miss data may arrive in any order. A refused request (every MSHR
+busy) owes nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed.
+``l1d_idle_i`` is high when no request of this LSU is outstanding in the L1D:
+no miss data, write done or atomic response owed.
+
+The LSU never sends a request whose ID has miss data still owed.
+
+4.3 L1D miss data
+-----------------
+
+``l1d_fill_valid_i`` with ``l1d_fill_i`` = {ID, 8 bytes}. The LSU can hold
+``l1d_fill_ready_o`` low for a cycle when the late port is taken by an atomic
+result. Miss data for a load that has been killed or has already finished is
+accepted and dropped.
+
+4.4 L1D writes
+--------------
+
+The CSB sends one line write a cycle, ``l1d_wr_o`` = {CSB entry ID, line
+address, 64 data bytes, 64-bit byte mask}. Only masked bytes are written. The
+write channel's ready falls while a write waits for its line or for a free
+MSHR. Every accepted write is answered by one done response
+(``l1d_wr_done_valid_i``, ``l1d_wr_done_id_i``). The L1D contract is:
+
+* Accepted writes are performed in the order in which they were accepted.
+* A write is performed by the cycle of its done response. A load request made
+  after that cycle returns the written bytes.
+* The done response of a write is sent at least one cycle before any later
+  invalidation or eviction of its line is shown to the LSU.
+
+``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
+ahead of the write. It is a hint that the L1D may drop, with no response.
+
+4.5 L1D atomics
+---------------
+
+LR, SC and AMO operations are sent at the ROB head on the atomic channel,
+``l1d_amo_o`` = {kind, AMO function, size, ``aq``, ``rl``, physical address,
+store data}. Every accepted request gets exactly one response
+(``l1d_amo_rsp_valid_i``, ``l1d_amo_rsp_i`` = {8 bytes, SC failed}) at least
+one cycle later. For LR and AMO the data is the aligned doubleword that holds
+the location before the operation. An accepted SC or AMO is performed
+atomically, and ``sc_fail`` low says that the SC was performed. At most one
+atomic request is outstanding.
+
+4.6 Invalidations
+-----------------
+
+``l1d_inv_valid_i`` with ``l1d_inv_line_i`` reports that a line has left the
+L1D, by an invalidation from another hart or by an eviction. It can arrive in
+any cycle and has no response.
+
+5. Registers
+============
+
+The registers are 64 bits wide and addressed by byte. A request
+(``reg_req_i`` = {address, write flag, data}) is taken in every cycle in which
+``reg_req_valid_i`` is high, and ``reg_rsp_valid_o`` with ``reg_rsp_rdata_o``
+follows in the next cycle. A write returns zero. An unmapped address reads as
+zero and ignores writes. The registers are listed in the table below.
+
+======= ===================== ====== =========================================
+Offset  Name                  Access Contents
+======= ===================== ====== =========================================
+0x00    ``CTRL``              RW     [1:0] predictor mode (0 store-set, 1
+                                     conservative, 2 speculative), [63:32]
+                                     predictor clear period in cycles (0
+                                     never clears)
+0x08    ``STATUS``            RO     [7:0] LQ entries in use, [15:8] SQ
+                                     entries in use, [23:16] CSB entries in
+                                     use, [24] L1D online, [25] build (1 for
+                                     RVTSO)
+0x10    ``CNT_LOADS``         RW     loads written back
+0x18    ``CNT_STORES``        RW     stores reported complete
+0x20    ``CNT_FORWARDS``      RW     loads written back with forwarded data
+0x28    ``CNT_MISSES``        RW     L1D miss responses
+0x30    ``CNT_PRED_WAITS``    RW     loads parked on a predicted dependence
+0x38    ``CNT_FALSE_WAITS``   RW     loads that waited on a predicted
+                                     dependence and then wrote back without
+                                     forwarding
+0x40    ``CNT_VIOLATIONS``    RW     replay requests for store-load
+                                     violations
+0x48    ``CNT_INV_SQUASHES``  RW     replay requests caused by invalidations
+0x80    ``CNT_REPLAY[n]``     RW     loads parked with wait reason *n*, at
+                                     0x80 + 8 *n* for *n* = 1 to 10
+======= ===================== ====== =========================================
+
+The wait reasons are numbered as in the table below.
+
+=== =========================== ===========================================
+n   Reason                      Wake event
+=== =========================== ===========================================
+1   predicted dependence        the named store is set-resolved or leaves
+2   older address unknown       any store address is written
+3   forwarding store, no data   that store's data is written or it leaves
+4   partial overlap in the SQ   that store leaves the SQ
+5   partial overlap in the CSB  that CSB entry is freed
+6   barrier                     the barrier completes
+7   DTLB miss                   a DTLB refill pulse
+8   MSHRs busy                  a free-MSHR pulse or the owed miss data
+9   miss                        the miss data arrives
+10  executed at the ROB head    the ordering logic finishes it
+=== =========================== ===========================================
+
+Counters count up by the number of events in a cycle and wrap. A write sets a
+counter to the written value. After reset ``CTRL`` selects store-set mode and
+a clear period of zero, and every counter reads zero. A mode change takes
+effect for loads dispatched after it. Loads already waiting still wake.
+
+6. Reset
+========
+
+The block has one clock domain, so a reset affects all of it. While
+``rst_ni`` is low every ready output and every valid output is low, and no
+input transfer is accepted. Reset empties the LQ, SQ and CSB, clears the
+store-set predictor's valid bits, the LR reservation, the response-owed bits
+and the event counters, and restores ``CTRL``. RAM contents are not cleared
+and are masked by the valid bits.
+
+Dispatch and issue are accepted from the first cycle after reset. The L1D can
+still answer requests made before the reset, so after a reset the LSU sends no
+L1D request of any kind and drops every L1D response until it has seen
+``l1d_idle_i`` high. ``STATUS[24]`` shows when that has happened. Loads that
+reach the L1D stage before then wait and are replayed.
+
+7. Concurrent events
+====================
+
+Where requests meet on one address or resource in one cycle, the outcome is
+given in the table below. Where the table says the order is free, either
+result is correct and a test must accept both.
+
+.. list-table:: Outcome of concurrent events
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Outcome
+   * - A store address is written (S1) in the cycle a younger overlapping
+       load is in L1
+     - The load does not see the store in its search. The store's violation
+       search in the next cycle finds the load in L2, and a replay request
+       for it follows two cycles after the address write.
+   * - A store address is written while a younger overlapping load is in
+       L2, L3, L4 or waits for miss data, or has written back
+     - A replay request for the oldest such load.
+   * - A store address is written before a younger overlapping load reaches
+       L1
+     - The load forwards (contained, data present) or waits. No replay.
+   * - A store moves from the SQ to the CSB while a load searches
+     - The store is seen by the load's search in exactly one of the SQ and
+       the CSB, and the load forwards or waits as for either.
+   * - A CSB entry is freed (done) while a load reads the L1D
+     - A load whose L1 stage is in or before the done cycle sees the CSB
+       entry. A load whose L1 stage is after it reads the written bytes
+       from the L1D.
+   * - An invalidation of a load's line while the load is in L2 or L3
+     - The load does not write back in L4 (cancel) and is replayed.
+   * - An invalidation of a load's line while the load waits for miss data
+     - The miss data is dropped when it arrives and the load is replayed,
+       except the load at the ROB head, which uses that data.
+   * - An invalidation of a line read by loads that have written back and
+       are not retired
+     - RVTSO: a replay request for the oldest such load that is not at the
+       ROB head. RVWMO: the loads are marked, and a replay request follows
+       for a marked load when an older load to an overlapping doubleword
+       executes later.
+   * - A flush in the same cycle as dispatch
+     - The slots are not allocated.
+   * - A flush in the same cycle as retirement
+     - Both take effect. Retirement applies to older operations only.
+   * - A flush in the same cycle as a replay request
+     - The ROB may ignore a request for a load that the flush kills.
+   * - A flush in the same cycle as miss data for a killed load
+     - The miss data is accepted and dropped.
+   * - An SC in the same cycle as an invalidation of its line
+     - The invalidation comes first. The reservation is cleared and the SC
+       fails without an L1D request.
+   * - Store data and a younger load's L3 in the same cycle
+     - The order is free. The load forwards or waits for the data.
+   * - A DTLB refill pulse while an operation that missed is in the pipe
+     - The operation is replayed. It never parks after the pulse.
+
+8. Memory model
+===============
+
+8.1 Single hart
+---------------
+
+Every load returns, byte by byte, the value of the youngest store older in
+program order to that byte, or the memory value if no older store wrote it. A
+load is never given data from a younger store.
+
+8.2 Store visibility
+--------------------
+
+The two builds differ in the rules in the table below.
+
+============================== ========================== ======================
+Rule                           RVWMO build                RVTSO build
+============================== ========================== ======================
+CSB merge                      into the open entry of     into the youngest
+                               the same line              entry only
+Write order to the L1D         any order across lines,    program order
+                               program order per line
+Invalidation of a line read by marked, squashed when an   the oldest such load
+a load that has written back   older load to an           is squashed
+                               overlapping doubleword
+                               executes
+``aq`` and ``rl``              as written                 always both
+============================== ========================== ======================
+
+A FENCE whose successor set contains R, FENCE.TSO, FENCE.I, and an LR, SC or
+AMO with ``aq`` hold every younger load until they complete. A FENCE whose
+predecessor set contains W, FENCE.I, and every LR, SC and AMO wait at the ROB
+head until every older store has been written to the L1D.
+
+8.3 Two harts
+-------------
+
+Two instances on a coherent memory give only the outcomes that the build's
+memory model allows, RVWMO as in the RISC-V unprivileged specification,
+chapter "RVWMO Memory Consistency Model", and RVTSO as in its "Ztso"
+extension chapter.
+
+9. Not yet supported
+====================
+
+Loads and stores that cross an 8-byte boundary are reported as not built in
+the known-issues list of the README.

@@ -1,0 +1,5 @@
+// =============================================================================
+// verilator.vlt : lint waivers with reasons
+// =============================================================================
+
+`verilator_config
