@@ -7,8 +7,6 @@ BUILDS    := RVWMO RVTSO
 FILELIST  := rtl/hw_lsu.f
 export TMPDIR ?= /tmp
 
-MM_RVWMO := 1'b0
-MM_RVTSO := 1'b1
 
 .PHONY: all lint lint-verilator lint-slang test elab mutants clean
 
@@ -23,14 +21,14 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
 	  echo "verilator lint $$b"; \
-	  verilator --lint-only -Wall -Wno-MULTITOP rtl/verilator.vlt -f $(FILELIST) \
-	    --top-module hw_lsu -GMemModel="$(MM_$$b)"; \
+	  verilator --lint-only -Wall -Wno-MULTITOP rtl/lint_waivers.vlt -f $(FILELIST) \
+	    --top-module hw_lsu -GMemModel=$$( [ $$b = RVTSO ] && echo 1 || echo 0 ); \
 	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "slang $$b"; \
-	  slang --quiet -f $(FILELIST) --top hw_lsu -G MemModel=$$( [ $$b = RVTSO ] && echo 1 || echo 0 ); \
+	  slang --quiet -f $(FILELIST) --top hw_lsu -G MemModel=hw_lsu_pkg::MM_$$b; \
 	done
 
 # -----------------------------------------------------------------------------

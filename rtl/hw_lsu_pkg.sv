@@ -638,9 +638,14 @@ package hw_lsu_pkg;
 
   // Bytes of the first doubleword touched by an access
   function automatic byte_mask_t dword_mask(logic [2:0] ofs, mem_size_e size);
-    logic [15:0] wide;
-    wide = 16'((8'hff >> (4'd8 - size_bytes(size)))) << ofs;
-    dword_mask = wide[7:0];
+    byte_mask_t bytes;
+    case (size)
+      SIZE_B:  bytes = 8'h01;
+      SIZE_H:  bytes = 8'h03;
+      SIZE_W:  bytes = 8'h0f;
+      default: bytes = 8'hff;
+    endcase
+    dword_mask = bytes << ofs;
   endfunction
 
   function automatic logic crosses_dword(logic [2:0] ofs, mem_size_e size);

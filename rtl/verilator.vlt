@@ -1,5 +1,0 @@
-// =============================================================================
-// verilator.vlt : lint waivers with reasons
-// =============================================================================
-
-`verilator_config
