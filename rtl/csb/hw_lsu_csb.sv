@@ -1,0 +1,418 @@
+// =============================================================================
+// hw_lsu_csb.sv : committed store buffer with line merging
+// =============================================================================
+
+`include "hw_assert.svh"
+
+module hw_lsu_csb
+  import hw_lsu_pkg::*;
+#(
+  parameter mem_model_e MemModel = MM_RVWMO
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Committed stores from the SQ
+  input  csb_insert_t [CSB_INSERT_W-1:0] insert_i,
+  output logic        [CSB_INSERT_W-1:0] accept_o,
+
+  // Load search, L1 and L2 in, L3 out
+  input  csb_search1_t [LD_PIPES-1:0] search1_i,
+  input  ld_l2_t       [LD_PIPES-1:0] search2_i,
+  output csb_result_t  [LD_PIPES-1:0] result_o,
+
+  // Occupancy
+  output logic [CSB_DEPTH-1:0] valid_o,
+  output logic                 empty_o,
+  output logic [  CSB_IDX_W:0] count_o,
+
+  // L1D write channel
+  output logic     l1d_wr_valid_o,
+  output l1d_wr_t  l1d_wr_o,
+  input  logic     l1d_wr_ready_i,
+  input  logic     l1d_done_valid_i,
+  input  csb_idx_t l1d_done_id_i,
+  input  logic     l1d_idle_i,
+  output logic     l1d_online_o
+);
+
+  // verilog_format: off
+  localparam int unsigned LINE_BITS   = LINE_BYTES * 8;
+  localparam int unsigned DW_PER_LINE = LINE_BYTES / 8;
+  localparam logic        TSO         = (MemModel == MM_RVTSO);
+  // verilog_format: on
+
+  typedef logic [CSB_DEPTH-1:0] entry_vec_t;
+  typedef logic [LINE_BYTES-1:0] line_mask_t;
+  typedef logic [LINE_BITS-1:0] line_data_t;
+
+  function automatic csb_idx_t onehot_to_idx(entry_vec_t onehot);
+    onehot_to_idx = '0;
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      if (onehot[i]) begin
+        onehot_to_idx |= csb_idx_t'(i);
+      end
+    end
+  endfunction
+
+  function automatic entry_vec_t lowest_one(entry_vec_t vec);
+    lowest_one = vec & (~vec + entry_vec_t'(1));
+  endfunction
+
+  function automatic entry_vec_t highest_one(entry_vec_t vec);
+    entry_vec_t reversed;
+    entry_vec_t lowest;
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      reversed[i] = vec[CSB_DEPTH-1-i];
+    end
+    lowest = lowest_one(reversed);
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      highest_one[i] = lowest[CSB_DEPTH-1-i];
+    end
+  endfunction
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  entry_vec_t                                valid_q;
+  entry_vec_t                                open_q;
+  entry_vec_t                                sent_q;
+  entry_vec_t [          1:0]                freed_q;
+  logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] older_q;
+  logic                                      online_q;
+
+  line_addr_t [CSB_DEPTH-1:0] entry_line;
+  line_mask_t [CSB_DEPTH-1:0] entry_mask;
+  line_data_t [CSB_DEPTH-1:0] entry_data;
+
+  // ===========================================================================
+  // Drain select
+  // ===========================================================================
+
+  // The oldest unsent entry is the send candidate in both builds. It stops
+  // taking stores in the cycle it first becomes the candidate, whether or not
+  // the write channel takes it, so the output stage never misses a merge and
+  // accept_o does not depend on l1d_wr_ready_i.
+  entry_vec_t unsent;
+  entry_vec_t send_sel;
+  logic       send_any;
+  csb_idx_t   send_idx;
+  logic       wr_valid_q;
+  logic       load_out;
+
+  assign unsent = valid_q & ~sent_q;
+
+  always_comb begin
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      send_sel[i] = unsent[i] && !(|(unsent & older_q[i]));
+    end
+  end
+
+  assign send_any = |unsent;
+  assign send_idx = onehot_to_idx(send_sel);
+  assign load_out = online_q && send_any && (!wr_valid_q || l1d_wr_ready_i);
+
+  // ===========================================================================
+  // Insert
+  // ===========================================================================
+
+  entry_vec_t                    mergeable;
+  entry_vec_t [CSB_INSERT_W-1:0] line_hit;
+  entry_vec_t                    free;
+  entry_vec_t                    free_low;
+  entry_vec_t                    free_high;
+  logic                          any_free;
+  logic                          two_free;
+  logic                          same_line;
+  logic                          merge0;
+  logic                          merge1;
+  logic                          join1;
+  logic                          alloc1;
+
+  // Only the youngest entry is ever open in the RVTSO build
+  assign mergeable = valid_q & open_q & ~send_sel;
+
+  always_comb begin
+    for (int k = 0; k < CSB_INSERT_W; k++) begin
+      for (int i = 0; i < CSB_DEPTH; i++) begin
+        line_hit[k][i] = mergeable[i] && (entry_line[i] == insert_i[k].line);
+      end
+    end
+  end
+
+  assign free      = ~valid_q & ~freed_q[0] & ~freed_q[1];
+  assign free_low  = lowest_one(free);
+  assign free_high = highest_one(free);
+  assign any_free  = |free;
+  assign two_free  = any_free && (free_low != free_high);
+
+  assign same_line = insert_i[0].line == insert_i[1].line;
+  assign merge0    = |line_hit[0];
+
+  // A second store of another line cannot merge past the first one in RVTSO
+  assign join1  = same_line;
+  assign merge1 = !TSO && !same_line && |line_hit[1];
+  assign alloc1 = !join1 && !merge1;
+
+  assign accept_o[0] = insert_i[0].valid && (merge0 || any_free);
+  assign accept_o[1] = accept_o[0]
+                    && insert_i[1].valid
+                    && (!alloc1 || (merge0 ? any_free : two_free));
+
+  entry_vec_t target0;
+  entry_vec_t target1;
+  entry_vec_t new0;
+  entry_vec_t new1;
+  entry_vec_t alloc_vec;
+
+  always_comb begin
+    new0    = '0;
+    new1    = '0;
+    target0 = '0;
+    target1 = '0;
+    if (accept_o[0]) begin
+      new0    = merge0 ? '0 : free_low;
+      target0 = merge0 ? line_hit[0] : free_low;
+    end
+    if (accept_o[1]) begin
+      if (alloc1) begin
+        new1 = merge0 ? free_low : free_high;
+      end
+      target1 = join1 ? target0 : merge1 ? line_hit[1] : new1;
+    end
+  end
+
+  assign alloc_vec = new0 | new1;
+
+  // ===========================================================================
+  // Entry payload
+  // ===========================================================================
+
+  // Store data is doubleword aligned, so it is copied to every doubleword of
+  // the line and the byte mask picks the right one.
+  line_mask_t [CSB_INSERT_W-1:0] insert_mask;
+  line_data_t [CSB_INSERT_W-1:0] insert_data;
+
+  always_comb begin
+    for (int k = 0; k < CSB_INSERT_W; k++) begin
+      insert_mask[k] = line_mask_t'(insert_i[k].mask) << (8 * insert_i[k].dw_in_line);
+      insert_data[k] = {DW_PER_LINE{insert_i[k].data}};
+    end
+  end
+
+  for (genvar e = 0; e < CSB_DEPTH; e++) begin : g_entry
+    line_addr_t line_q;
+    line_mask_t mask_q;
+    line_data_t data_q;
+    line_mask_t write0;
+    line_mask_t write1;
+
+    assign write0 = target0[e] ? insert_mask[0] : '0;
+    assign write1 = target1[e] ? insert_mask[1] : '0;
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_vec[e]) begin
+        line_q <= new1[e] ? insert_i[1].line : insert_i[0].line;
+      end
+      if (target0[e] || target1[e]) begin
+        mask_q <= (alloc_vec[e] ? '0 : mask_q) | write0 | write1;
+      end
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (write1[b]) begin
+          data_q[8*b+:8] <= insert_data[1][8*b+:8];
+        end else if (write0[b]) begin
+          data_q[8*b+:8] <= insert_data[0][8*b+:8];
+        end
+      end
+    end
+
+    assign entry_line[e] = line_q;
+    assign entry_mask[e] = mask_q;
+    assign entry_data[e] = data_q;
+  end
+
+  // ===========================================================================
+  // Entry control
+  // ===========================================================================
+
+  entry_vec_t done_vec;
+  entry_vec_t loaded;
+  entry_vec_t youngest_new;
+
+  // Done responses that arrive before the L1D is online belong to writes made
+  // before the reset, so they are dropped.
+  always_comb begin
+    done_vec = '0;
+    if (online_q && l1d_done_valid_i) begin
+      done_vec[l1d_done_id_i] = 1'b1;
+    end
+  end
+
+  assign loaded       = load_out ? send_sel : '0;
+  assign youngest_new = (new1 != '0) ? new1 : new0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      open_q  <= '0;
+      sent_q  <= '0;
+      freed_q <= '0;
+    end else begin
+      valid_q    <= (valid_q & ~done_vec) | alloc_vec;
+      sent_q     <= (sent_q | loaded) & ~done_vec & ~alloc_vec;
+      freed_q[0] <= done_vec;
+      freed_q[1] <= freed_q[0];
+      if (TSO && (alloc_vec != '0)) begin
+        open_q <= youngest_new;
+      end else begin
+        open_q <= (open_q & ~send_sel) | alloc_vec;
+      end
+    end
+  end
+
+  // Age matrix: older_q[i][j] is set when entry j was allocated before entry i
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int i = 0; i < CSB_DEPTH; i++) begin
+        for (int j = 0; j < CSB_DEPTH; j++) begin
+          if (alloc_vec[i]) begin
+            older_q[i][j] <= valid_q[j] || (new1[i] && new0[j]);
+          end else if (alloc_vec[j]) begin
+            older_q[i][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Write output stage
+  // ===========================================================================
+
+  l1d_wr_t wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else if (load_out) begin
+      wr_valid_q <= 1'b1;
+    end else if (l1d_wr_ready_i) begin
+      wr_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_out) begin
+      wr_q.id   <= send_idx;
+      wr_q.line <= entry_line[send_idx];
+      wr_q.data <= entry_data[send_idx];
+      wr_q.mask <= entry_mask[send_idx];
+    end
+  end
+
+  assign l1d_wr_valid_o = wr_valid_q;
+  assign l1d_wr_o       = wr_q;
+
+  // ===========================================================================
+  // L1D idle interlock
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      online_q <= 1'b0;
+    end else if (l1d_idle_i) begin
+      online_q <= 1'b1;
+    end
+  end
+
+  assign l1d_online_o = online_q;
+
+  // ===========================================================================
+  // Load search
+  // ===========================================================================
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_search
+    hw_lsu_csb_search u_search (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .search1_i    (search1_i[p]),
+      .search2_i    (search2_i[p]),
+      .result_o     (result_o[p]),
+      .entry_valid_i(valid_q),
+      .entry_line_i (entry_line),
+      .entry_mask_i (entry_mask),
+      .entry_data_i (entry_data),
+      .entry_older_i(older_q)
+    );
+  end
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+
+  always_comb begin
+    count_o = '0;
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      count_o += (CSB_IDX_W + 1)'(valid_q[i]);
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign empty_o = (valid_q == '0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HW_ASSERT_HANDSHAKE(a_wr_handshake, l1d_wr_valid_o, l1d_wr_ready_i, l1d_wr_o)
+  `HW_ASSERT_KNOWN(a_wr_valid_known, l1d_wr_valid_o)
+  `HW_ASSERT_KNOWN(a_accept_known, accept_o)
+  `HW_ASSERT_NEVER(a_wr_offline, l1d_wr_valid_o && !online_q)
+  `HW_ASSERT_NEVER(a_accept_order, accept_o[1] && !accept_o[0])
+  `HW_ASSERT_NEVER(a_insert_order, insert_i[1].valid && !insert_i[0].valid)
+  `HW_ASSERT_NEVER(a_open_live, |(open_q & ~unsent))
+  `HW_ASSERT_NEVER(a_sent_live, |(sent_q & ~valid_q))
+  `HW_ASSERT_NEVER(a_alloc_busy, |(alloc_vec & ~free))
+  `HW_ASSERT_ONEHOT0(a_send_onehot, send_sel)
+  `HW_ASSERT_ONEHOT0(a_target0_onehot, target0)
+  `HW_ASSERT_ONEHOT0(a_target1_onehot, target1)
+  if (TSO) begin : g_assert_tso
+    `HW_ASSERT_ONEHOT0(a_one_open, open_q)
+  end
+
+`ifndef SYNTHESIS
+  // Entries are sent in allocation order, and one line has one open entry
+  logic order_error;
+  logic open_line_error;
+  logic age_error;
+  logic done_unsent;
+
+  assign done_unsent = !valid_q[l1d_done_id_i]
+                    || !sent_q[l1d_done_id_i]
+                    || (wr_valid_q && (wr_q.id == l1d_done_id_i));
+
+  always_comb begin
+    order_error     = 1'b0;
+    open_line_error = 1'b0;
+    age_error       = 1'b0;
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      for (int j = 0; j < CSB_DEPTH; j++) begin
+        if (i != j && valid_q[i] && valid_q[j]) begin
+          order_error |= sent_q[i] && !sent_q[j] && !older_q[j][i];
+          open_line_error |= open_q[i] && open_q[j] && (entry_line[i] == entry_line[j]);
+          age_error |= older_q[i][j] == older_q[j][i];
+        end
+      end
+    end
+  end
+
+  `HW_ASSERT_NEVER(a_done_unsent, online_q && l1d_done_valid_i && done_unsent)
+  `HW_ASSERT_NEVER(a_send_order, order_error)
+  `HW_ASSERT_NEVER(a_open_line_unique, open_line_error)
+  `HW_ASSERT_NEVER(a_age_consistent, age_error)
+`endif
+
+endmodule
