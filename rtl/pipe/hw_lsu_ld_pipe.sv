@@ -1,0 +1,553 @@
+// =============================================================================
+// hw_lsu_ld_pipe.sv : load pipe from issue to writeback
+// =============================================================================
+
+`include "hw_assert.svh"
+
+module hw_lsu_ld_pipe
+  import hw_lsu_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Issue and replay
+  input logic       issue_valid_i,
+  input ld_issue_t  issue_i,
+  input lq_replay_t replay_i,
+
+  // Load queue
+  output lq_ptr_t                    lq_rd_ptr_o,
+  input  lq_rd_t                     lq_rd_i,
+  input  lq_ptr_t                    lq_head_i,
+  input  logic        [LQ_DEPTH-1:0] owed_i,
+  input  lq_barrier_t                barrier_i,
+  input  pred_mode_e                 mode_i,
+
+  // ROB
+  input rob_id_t rob_head_id_i,
+  input logic    flush_valid_i,
+  input rob_id_t flush_rob_id_i,
+
+  // DTLB
+  output logic      dtlb_req_valid_o,
+  output dtlb_req_t dtlb_req_o,
+  input  dtlb_rsp_t dtlb_rsp_i,
+  input  logic      dtlb_refill_i,
+
+  // L1D
+  output logic        l1d_req_valid_o,
+  output l1d_ld_req_t l1d_req_o,
+  output logic        l1d_tag_valid_o,
+  output l1d_ld_tag_t l1d_tag_o,
+  input  logic        l1d_rsp_valid_i,
+  input  l1d_ld_rsp_t l1d_rsp_i,
+  input  logic        mshr_free_i,
+  input  logic        l1d_online_i,
+
+  // Store queue and CSB search
+  output fwd_req_t     fwd_req_o,
+  output csb_search1_t csb_search_o,
+  output ld_l2_t       l2_o,
+  input  fwd_result_t  fwd_result_i,
+
+  // Invalidation and store address events
+  input logic       inv_valid_i,
+  input line_addr_t inv_line_i,
+  input logic       st_addr_pulse_i,
+
+  // Writeback
+  output logic   wake_valid_o,
+  output preg_t  wake_pdst_o,
+  output logic   wb_valid_o,
+  output wb_t    wb_o,
+  output logic   cancel_valid_o,
+  output preg_t  cancel_pdst_o,
+  output ld_l4_t l4_o
+);
+
+  // ===========================================================================
+  // Types and state
+  // ===========================================================================
+
+  typedef struct packed {
+    lq_ptr_t    lq_ptr;
+    mem_op_e    op;
+    mem_size_e  size;
+    logic       is_unsigned;
+    preg_t      pdst;
+    rob_id_t    rob_id;
+    vpn_t       page;         // physical page in the low bits once translated
+    page_ofs_t  offset;
+    logic       split;
+    logic       translated;
+    logic       exc;
+    exc_cause_e cause;
+    logic       dep_waited;
+  } ld_ctx_t;
+
+  typedef logic [DWORD_OFS_W-1:0] byte_ofs_t;
+  typedef logic [LQ_IDX_W:0] lq_dist_t;
+
+  typedef struct packed {
+    logic refill;
+    logic mshr_free;
+    logic st_addr;
+  } wake_seen_t;
+
+  // Previous-cycle flush
+  logic       prev_flush_q;
+  rob_id_t    prev_flush_id_q;
+  rob_id_t    prev_head_id_q;
+
+  // L0
+  logic       l0_replay;
+  logic       l0_valid;
+  logic       l0_kill;
+  logic       l0_live;
+  logic       l0_search;
+  logic       kill_now;
+  logic       kill_prev;
+  vaddr_t     agu_offset;
+  vaddr_t     agu_addr;
+  page_ofs_t  l0_offset;
+  byte_ofs_t  l0_byte_ofs;
+  byte_mask_t l0_mask;
+  ld_ctx_t    l0_ctx;
+
+  // L1
+  logic       l1_valid_q;
+  logic       l1_tlb_req_q;
+  logic       l1_l1d_req_q;
+  logic       l1_search_q;
+  logic       l1_offline_q;
+  ld_ctx_t    l1_q;
+  byte_mask_t l1_mask_q;
+  sq_ptr_t    l1_sq_tail_q;
+  logic       l1_dep_valid_q;
+  sq_ptr_t    l1_dep_sq_q;
+  logic       l1_flush;
+  logic       l1_live;
+  logic       dtlb_fault;
+  logic       l1_tlb_miss;
+  logic       l1_tlb_fault;
+  logic       l1_tlb_hit;
+  lq_dist_t   l1_age;
+  lq_dist_t   barrier_age;
+  logic       l1_barrier;
+  logic       l1_wake;
+  ld_ctx_t    l1_ctx;
+
+  // L2
+  logic       l2_valid_q;
+  logic       l2_tag_q;
+  logic       l2_kill_q;
+  logic       l2_wake_q;
+  logic       l2_tlb_miss_q;
+  logic       l2_barrier_q;
+  logic       l2_offline_q;
+  wake_seen_t l2_seen_q;
+  ld_ctx_t    l2_q;
+  byte_mask_t l2_mask_q;
+  logic       l2_flush;
+  line_addr_t l2_line;
+  logic       l2_inval;
+
+  // L3
+  logic       l3_valid_q;
+  logic       l3_rsp_due_q;
+  logic       l3_woken_q;
+  logic       l3_inval_q;
+  logic       l3_tlb_miss_q;
+  logic       l3_barrier_q;
+  logic       l3_offline_q;
+  wake_seen_t l3_seen_q;
+  ld_ctx_t    l3_q;
+  logic       l3_flush;
+  line_addr_t l3_line;
+  logic       l3_inval;
+  logic       l3_at_head;
+  logic       l3_hit;
+  logic       l3_miss;
+  logic       l3_done;
+  logic       l3_use_fwd;
+  logic       l3_drop;
+  ld_wait_e   l3_reason;
+  xdata_t     l3_dword;
+  xdata_t     l3_data;
+  ld_l4_t     l3_result;
+
+  // L4
+  ld_l4_t     l4_q;
+  logic       l4_wb_q;
+  logic       l4_cancel_q;
+  logic       l4_offline_q;
+  wake_seen_t l4_seen_q;
+  preg_t      l4_pdst_q;
+  rob_id_t    l4_rob_id_q;
+  xdata_t     l4_data_q;
+  logic       l4_flush;
+  logic       l4_event;
+
+  wake_seen_t seen_now;
+
+  // ===========================================================================
+  // L0 select, address and alignment
+  // ===========================================================================
+
+  assign l0_replay   = replay_i.valid;
+  assign l0_valid    = replay_i.valid || issue_valid_i;
+  assign lq_rd_ptr_o = l0_replay ? replay_i.lq_ptr : issue_i.lq_ptr;
+
+  // Address generation
+  assign agu_offset = vaddr_t'($signed(issue_i.offset));
+  assign agu_addr   = issue_i.base + agu_offset;
+
+  // Replays use the address stored at the first pass
+  assign l0_offset   = l0_replay ? lq_rd_i.offset : agu_addr[PAGE_OFS_W-1:0];
+  assign l0_byte_ofs = l0_offset[DWORD_OFS_W-1:0];
+  assign l0_mask     = dword_mask(l0_byte_ofs, lq_rd_i.size);
+
+  always_comb begin
+    l0_ctx.lq_ptr      = lq_rd_ptr_o;
+    l0_ctx.op          = lq_rd_i.op;
+    l0_ctx.size        = lq_rd_i.size;
+    l0_ctx.is_unsigned = lq_rd_i.is_unsigned;
+    l0_ctx.pdst        = lq_rd_i.pdst;
+    l0_ctx.rob_id      = lq_rd_i.rob_id;
+    l0_ctx.page        = l0_replay ? lq_rd_i.page : agu_addr[VA_W-1:PAGE_OFS_W];
+    l0_ctx.offset      = l0_offset;
+    l0_ctx.translated  = l0_replay && lq_rd_i.translated;
+    l0_ctx.split       = crosses_dword(l0_byte_ofs, lq_rd_i.size);
+    l0_ctx.exc         = (lq_rd_i.op == OP_LR) && misaligned(l0_byte_ofs, lq_rd_i.size);
+    l0_ctx.cause       = EXC_LOAD_MISALIGNED;
+
+    // Any replay of a load with a predicted store counts as following a dependence wait
+    l0_ctx.dep_waited  = l0_replay && lq_rd_i.dep_valid && (mode_i == PRED_STORE_SET);
+  end
+
+  // A replay or issue is chosen a cycle ahead, so it is also checked against the flush of the
+  // previous cycle. Killed ROB ids are not reused before dispatch resumes.
+  assign kill_now  = flush_valid_i && rob_killed(lq_rd_i.rob_id, flush_rob_id_i, rob_head_id_i);
+  assign kill_prev = prev_flush_q && rob_killed(lq_rd_i.rob_id, prev_flush_id_q, prev_head_id_q);
+  assign l0_kill   = kill_now || kill_prev;
+  assign l0_live   = l0_valid && !l0_kill;
+  assign l0_search = (lq_rd_i.op == OP_LOAD) && !l0_ctx.split;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_flush_q <= 1'b0;
+    end else begin
+      prev_flush_q <= flush_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prev_flush_id_q <= flush_rob_id_i;
+    prev_head_id_q  <= rob_head_id_i;
+  end
+
+  // ===========================================================================
+  // L1 DTLB, L1D request and search stage 1
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l1_valid_q   <= 1'b0;
+      l1_tlb_req_q <= 1'b0;
+      l1_l1d_req_q <= 1'b0;
+      l1_search_q  <= 1'b0;
+      l1_offline_q <= 1'b0;
+    end else begin
+      l1_valid_q   <= l0_live;
+      l1_tlb_req_q <= l0_live && !l0_ctx.translated && !l0_ctx.exc;
+      l1_l1d_req_q <= l0_live && l0_search && l1d_online_i && !owed_i[lq_rd_ptr_o.idx];
+      l1_search_q  <= l0_live && l0_search;
+      l1_offline_q <= !l1d_online_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    l1_q           <= l0_ctx;
+    l1_mask_q      <= l0_mask;
+    l1_sq_tail_q   <= lq_rd_i.sq_tail;
+    l1_dep_valid_q <= lq_rd_i.dep_valid;
+    l1_dep_sq_q    <= lq_rd_i.dep_sq;
+  end
+
+  assign l1_flush = flush_valid_i && rob_killed(l1_q.rob_id, flush_rob_id_i, rob_head_id_i);
+  assign l1_live  = l1_valid_q && !l1_flush;
+
+  // DTLB
+  assign dtlb_req_valid_o = l1_tlb_req_q;
+  assign dtlb_req_o.vpn   = l1_q.page;
+  assign dtlb_req_o.store = 1'b0;
+
+  assign dtlb_fault   = dtlb_rsp_i.page_fault || dtlb_rsp_i.access_fault;
+  assign l1_tlb_miss  = l1_tlb_req_q && !dtlb_rsp_i.hit;
+  assign l1_tlb_fault = l1_tlb_req_q && dtlb_rsp_i.hit && dtlb_fault;
+  assign l1_tlb_hit   = l1_tlb_req_q && dtlb_rsp_i.hit && !dtlb_fault;
+
+  always_comb begin
+    l1_ctx = l1_q;
+    if (l1_tlb_hit) begin
+      l1_ctx.page       = vpn_t'(dtlb_rsp_i.ppn);
+      l1_ctx.translated = 1'b1;
+    end
+    if (l1_tlb_fault) begin
+      l1_ctx.exc   = 1'b1;
+      l1_ctx.cause = dtlb_rsp_i.page_fault ? EXC_LOAD_PAGE : EXC_LOAD_ACCESS;
+    end
+  end
+
+  // Held behind an older barrier
+  assign l1_age      = lq_age(l1_q.lq_ptr, lq_head_i);
+  assign barrier_age = lq_age(barrier_i.lq_ptr, lq_head_i);
+  assign l1_barrier  = barrier_i.valid && (l1_age > barrier_age);
+
+  // L1D request
+  assign l1d_req_valid_o  = l1_l1d_req_q;
+  assign l1d_req_o.id     = l1_q.lq_ptr.idx;
+  assign l1d_req_o.offset = l1_q.offset;
+
+  // Search stage 1
+  assign fwd_req_o.valid     = l1_search_q;
+  assign fwd_req_o.dw_idx    = l1_q.offset[PAGE_OFS_W-1:DWORD_OFS_W];
+  assign fwd_req_o.mask      = l1_mask_q;
+  assign fwd_req_o.sq_tail   = l1_sq_tail_q;
+  assign fwd_req_o.dep_valid = l1_dep_valid_q;
+  assign fwd_req_o.dep_sq    = l1_dep_sq_q;
+
+  assign csb_search_o.valid  = l1_search_q;
+  assign csb_search_o.dw_idx = l1_q.offset[PAGE_OFS_W-1:DWORD_OFS_W];
+  assign csb_search_o.mask   = l1_mask_q;
+
+  // Loads that can still write back in L4
+  assign l1_wake = l1_live && (l1_q.op == OP_LOAD) && !l1_q.split && l1_ctx.translated
+                   && !l1_ctx.exc && !l1_barrier;
+
+  // Wake events seen from L1 on
+  assign seen_now = '{refill: dtlb_refill_i, mshr_free: mshr_free_i, st_addr: st_addr_pulse_i};
+
+  // ===========================================================================
+  // L2 physical tag, search stage 2 and speculative wakeup
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l2_valid_q    <= 1'b0;
+      l2_tag_q      <= 1'b0;
+      l2_kill_q     <= 1'b0;
+      l2_wake_q     <= 1'b0;
+      l2_tlb_miss_q <= 1'b0;
+      l2_barrier_q  <= 1'b0;
+      l2_offline_q  <= 1'b0;
+      l2_seen_q     <= '0;
+    end else begin
+      l2_valid_q    <= l1_live;
+      l2_tag_q      <= l1_l1d_req_q;
+      l2_kill_q     <= l1_flush || l1_tlb_miss || l1_tlb_fault || l1_barrier;
+      l2_wake_q     <= l1_wake;
+      l2_tlb_miss_q <= l1_tlb_miss;
+      l2_barrier_q  <= l1_barrier;
+      l2_offline_q  <= l1_offline_q;
+      l2_seen_q     <= seen_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    l2_q      <= l1_ctx;
+    l2_mask_q <= l1_mask_q;
+  end
+
+  assign l2_flush = flush_valid_i && rob_killed(l2_q.rob_id, flush_rob_id_i, rob_head_id_i);
+
+  assign l1d_tag_valid_o = l2_tag_q;
+  assign l1d_tag_o.kill  = l2_kill_q;
+  assign l1d_tag_o.ptag  = l2_q.page[PPN_W-1:0];
+
+  assign wake_valid_o = l2_wake_q;
+  assign wake_pdst_o  = l2_q.pdst;
+
+  assign l2_o.valid      = l2_valid_q && !l2_flush;
+  assign l2_o.lq_ptr     = l2_q.lq_ptr;
+  assign l2_o.translated = l2_q.translated;
+  assign l2_o.ppn        = l2_q.page[PPN_W-1:0];
+  assign l2_o.offset     = l2_q.offset;
+  assign l2_o.mask       = l2_mask_q;
+
+  // Invalidation of the load's line
+  assign l2_line  = {l2_q.page[PPN_W-1:0], l2_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};
+  assign l2_inval = inv_valid_i && l2_q.translated && (inv_line_i == l2_line);
+
+  // ===========================================================================
+  // L3 response, forwarding result and outcome
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l3_valid_q    <= 1'b0;
+      l3_rsp_due_q  <= 1'b0;
+      l3_woken_q    <= 1'b0;
+      l3_inval_q    <= 1'b0;
+      l3_tlb_miss_q <= 1'b0;
+      l3_barrier_q  <= 1'b0;
+      l3_offline_q  <= 1'b0;
+      l3_seen_q     <= '0;
+    end else begin
+      l3_valid_q    <= l2_valid_q && !l2_flush;
+      l3_rsp_due_q  <= l2_tag_q && !l2_kill_q;
+      l3_woken_q    <= l2_wake_q;
+      l3_inval_q    <= l2_inval;
+      l3_tlb_miss_q <= l2_tlb_miss_q;
+      l3_barrier_q  <= l2_barrier_q;
+      l3_offline_q  <= l2_offline_q;
+      l3_seen_q     <= l2_seen_q | seen_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    l3_q <= l2_q;
+  end
+
+  assign l3_flush   = flush_valid_i && rob_killed(l3_q.rob_id, flush_rob_id_i, rob_head_id_i);
+  assign l3_at_head = l3_q.rob_id == rob_head_id_i;
+
+  assign l3_line  = {l3_q.page[PPN_W-1:0], l3_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};
+  assign l3_inval = l3_inval_q || (inv_valid_i && l3_q.translated && (inv_line_i == l3_line));
+
+  assign l3_hit  = l3_rsp_due_q && l1d_rsp_valid_i && (l1d_rsp_i.status == L1D_HIT);
+  assign l3_miss = l3_rsp_due_q && l1d_rsp_valid_i && (l1d_rsp_i.status == L1D_MISS);
+
+  // Outcome in priority order
+  always_comb begin
+    l3_done    = 1'b0;
+    l3_use_fwd = 1'b0;
+    l3_reason  = WAIT_NONE;
+    if (l3_q.exc) begin
+      l3_reason = WAIT_HEAD;
+    end else if (l3_tlb_miss_q) begin
+      l3_reason = WAIT_TLB;
+    end else if (l3_q.split || (l3_q.op == OP_LR)) begin
+      l3_reason = WAIT_HEAD;
+    end else if (l3_barrier_q) begin
+      l3_reason = WAIT_BARRIER;
+    end else if (fwd_result_i.kind == FWD_WAIT) begin
+      l3_reason = fwd_result_i.wait_reason;
+    end else if (fwd_result_i.kind == FWD_DATA) begin
+      l3_done    = 1'b1;
+      l3_use_fwd = 1'b1;
+    end else if (l3_hit) begin
+      l3_done = 1'b1;
+    end else if (l3_miss) begin
+      l3_reason = WAIT_MISS;
+    end else begin
+      l3_reason = WAIT_MSHR;
+    end
+  end
+
+  // The line left the L1D after the tag compare, so the data may be stale. The ROB head load
+  // keeps it because nothing older can observe the order, and it must make progress.
+  assign l3_drop = l3_inval && !l3_at_head && (l3_done || (l3_reason == WAIT_MISS));
+
+  // Data merge and format
+  assign l3_dword = l3_use_fwd ? fwd_result_i.data : l1d_rsp_i.data;
+  assign l3_data  = load_format(l3_dword, byte_ofs_t'(l3_q.offset), l3_q.size, l3_q.is_unsigned);
+
+  always_comb begin
+    l3_result             = '0;
+    l3_result.valid       = l3_valid_q && !l3_flush;
+    l3_result.lq_ptr      = l3_q.lq_ptr;
+    l3_result.done        = l3_done && !l3_drop;
+    l3_result.wait_reason = l3_drop ? WAIT_NONE : l3_reason;
+    l3_result.wake_now    = l3_drop;
+    l3_result.wait_sq     = fwd_result_i.sq_ptr;
+    l3_result.wait_csb    = fwd_result_i.csb_idx;
+    l3_result.owed_set    = l3_miss;
+    l3_result.fwd_valid   = l3_use_fwd && fwd_result_i.from_sq;
+    l3_result.fwd_sq      = fwd_result_i.sq_ptr;
+    l3_result.dep_waited  = l3_q.dep_waited;
+    l3_result.exc         = l3_q.exc;
+    l3_result.cause       = l3_q.cause;
+    l3_result.tval        = {l3_q.page, l3_q.offset};
+    l3_result.split       = l3_q.split;
+  end
+
+  // ===========================================================================
+  // L4 writeback, cancel and LQ update
+  // ===========================================================================
+
+  // A miss response owes a fill to the index even when the load has been flushed, so owed_set
+  // is sent with or without valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l4_q         <= '0;
+      l4_wb_q      <= 1'b0;
+      l4_cancel_q  <= 1'b0;
+      l4_offline_q <= 1'b0;
+      l4_seen_q    <= '0;
+    end else begin
+      l4_q         <= l3_result;
+      l4_wb_q      <= l3_result.valid && l3_result.done;
+      l4_cancel_q  <= l3_woken_q && !(l3_result.valid && l3_result.done);
+      l4_offline_q <= l3_offline_q;
+      l4_seen_q    <= l3_seen_q | seen_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    l4_pdst_q   <= l3_q.pdst;
+    l4_rob_id_q <= l3_q.rob_id;
+    l4_data_q   <= l3_data;
+  end
+
+  assign l4_flush = flush_valid_i && rob_killed(l4_rob_id_q, flush_rob_id_i, rob_head_id_i);
+
+  assign wb_valid_o     = l4_wb_q;
+  assign wb_o.pdst      = l4_pdst_q;
+  assign wb_o.rob_id    = l4_rob_id_q;
+  assign wb_o.data      = l4_data_q;
+  assign cancel_valid_o = l4_cancel_q;
+  assign cancel_pdst_o  = l4_pdst_q;
+
+  // Wake events from L1 up to this cycle
+  always_comb begin
+    unique case (l4_q.wait_reason)
+      WAIT_TLB:  l4_event = l4_seen_q.refill || dtlb_refill_i;
+      WAIT_MSHR: l4_event = l4_seen_q.mshr_free || mshr_free_i || (l4_offline_q && l1d_online_i);
+      WAIT_ADDR: l4_event = l4_seen_q.st_addr || st_addr_pulse_i;
+      default:   l4_event = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    l4_o          = l4_q;
+    l4_o.valid    = l4_q.valid && !l4_flush;
+    l4_o.wake_now = l4_q.wake_now || (!l4_q.done && l4_event);
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
+  `HW_ASSERT(a_l1_op, l1_valid_q |-> (l1_q.op == OP_LOAD) || (l1_q.op == OP_LR))
+  `HW_ASSERT(a_request_not_owed, l1d_req_valid_o |-> !owed_i[l1d_req_o.id] && l1d_online_i)
+  `HW_ASSERT(a_tag_after_request, l1d_req_valid_o |=> l1d_tag_valid_o)
+  `HW_ASSERT(a_request_before_tag, l1d_tag_valid_o |-> $past(l1d_req_valid_o))
+  `HW_ASSERT(a_response_when_due, l1d_online_i |-> (l1d_rsp_valid_i == l3_rsp_due_q))
+  `HW_ASSERT(a_wake_resolves, wake_valid_o |-> ##2 (wb_valid_o != cancel_valid_o))
+  `HW_ASSERT(a_wb_after_wake, wb_valid_o |-> $past(wake_valid_o, 2))
+  `HW_ASSERT_NEVER(a_wb_and_cancel, wb_valid_o && cancel_valid_o)
+  `HW_ASSERT(a_done_written_back, l4_o.valid && l4_o.done |-> wb_valid_o)
+  `HW_ASSERT(a_done_no_exc, l4_o.valid && l4_o.done |-> !l4_o.exc && !l4_o.split)
+  `HW_ASSERT_KNOWN(a_valids_known, {dtlb_req_valid_o, l1d_req_valid_o, l1d_tag_valid_o,
+                                    wake_valid_o, wb_valid_o, cancel_valid_o, l4_o.valid})
+
+  `HW_COVER(c_hit_writeback, l4_o.valid && l4_o.done && !l4_o.fwd_valid)
+  `HW_COVER(c_forward_writeback, l4_o.valid && l4_o.done && l4_o.fwd_valid)
+  `HW_COVER(c_tlb_wake_now, l4_o.valid && (l4_o.wait_reason == WAIT_TLB) && l4_o.wake_now)
+  `HW_COVER(c_inval_replay, l4_o.valid && (l4_o.wait_reason == WAIT_NONE) && l4_o.wake_now)
+  `HW_COVER(c_owed_without_valid, l4_o.owed_set && !l4_o.valid)
+  `HW_COVER(c_flushed_cancel, cancel_valid_o && !l4_q.valid)
+
+endmodule
