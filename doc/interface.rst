@@ -242,8 +242,11 @@ never flushed and it reaches the L1D through the CSB.
 
 ``flush_valid_i`` with ``flush_rob_id_i`` kills every operation whose ROB id is
 equal to or younger than ``flush_rob_id_i``, in that cycle. Committed stores
-are never killed. Killed loads never write back, and a load killed in L2 or
-L3 may still show the cancel that follows its wakeup.
+are never killed. A killed load writes back in no later cycle. Because the
+writeback ports are driven from flops, a writeback, cancel or completion shown
+in the flush cycle itself can belong to a killed operation, and the core must
+ignore it. A load killed in L2 or L3 still shows the cancel that follows its
+wakeup.
 
 ``replay_valid_o`` with ``replay_rob_id_o`` asks the ROB to flush from that
 load, inclusive, because the load may have read a stale value. The ROB must
@@ -451,7 +454,8 @@ result is correct and a test must accept both.
        entry. A load whose L1 stage is after it reads the written bytes
        from the L1D.
    * - An invalidation of a load's line while the load is in L2 or L3
-     - The load does not write back in L4 (cancel) and is replayed.
+     - The load does not write back in L4 (cancel) and is replayed, except
+       the load at the ROB head, which writes back the data it read.
    * - An invalidation of a load's line while the load waits for miss data
      - The miss data is dropped when it arrives and the load is replayed,
        except the load at the ROB head, which uses that data.
