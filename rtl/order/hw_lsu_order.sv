@@ -1,0 +1,445 @@
+// =============================================================================
+// hw_lsu_order.sv : Fences, atomics and faults at the ROB head
+// =============================================================================
+
+`include "hw_assert.svh"
+
+module hw_lsu_order
+  import hw_lsu_pkg::*;
+#(
+    parameter mem_model_e MemModel = MM_RVWMO
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input rob_id_t rob_head_id_i,
+    input logic    flush_valid_i,
+    input rob_id_t flush_rob_id_i,
+
+    input  lq_head_t lq_head_i,
+    output logic     lq_head_done_o,
+    input  sq_head_t sq_head_i,
+    output logic     sq_head_done_o,
+    input  logic     sq_committed_empty_i,
+    input  logic     csb_empty_i,
+
+    input logic       l1d_online_i,
+    input logic       inv_valid_i,
+    input line_addr_t inv_line_i,
+
+    output logic         amo_valid_o,
+    output l1d_amo_req_t amo_o,
+    input  logic         amo_ready_i,
+    input  logic         amo_rsp_valid_i,
+    input  l1d_amo_rsp_t amo_rsp_i,
+
+    output late_req_t late_req_o,
+    input  logic      late_gnt_i,
+
+    output logic       head_cmpl_valid_o,
+    output head_cmpl_t head_cmpl_o,
+    output logic       head_busy_o
+);
+
+  localparam int unsigned FenceWriteBit = 0;
+
+  typedef enum logic [2:0] {
+    ORD_IDLE = 3'd0,  // watching the ROB head
+    ORD_ARM  = 3'd1,  // head busy raised, request goes out next cycle
+    ORD_REQ  = 3'd2,  // atomic request presented
+    ORD_RSP  = 3'd3,  // waiting for the atomic response
+    ORD_WB   = 3'd4,  // result waiting for the late port
+    ORD_DONE = 3'd5   // finished, until the ROB retires or flushes it
+  } ord_state_e;
+
+  typedef struct packed {
+    rob_id_t                rob_id;
+    mem_op_e                op;
+    mem_size_e              size;
+    logic                   is_unsigned;
+    logic [DWORD_OFS_W-1:0] dw_ofs;
+    preg_t                  pdst;
+    line_addr_t             line;
+  } head_op_t;
+
+  ord_state_e   state_q;
+  ord_state_e   state_d;
+  head_op_t     op_q;
+  head_op_t     op_d;
+  logic         busy_q;
+  logic         busy_d;
+  logic         amo_valid_q;
+  logic         amo_valid_d;
+  l1d_amo_req_t amo_q;
+  l1d_amo_req_t amo_d;
+  logic         late_valid_q;
+  logic         late_valid_d;
+  wb_t          late_wb_q;
+  wb_t          late_wb_d;
+  logic         cmpl_valid_q;
+  logic         cmpl_valid_d;
+  head_cmpl_t   cmpl_q;
+  head_cmpl_t   cmpl_d;
+  logic         lq_done_q;
+  logic         lq_done_d;
+  logic         sq_done_q;
+  logic         sq_done_d;
+  logic         res_valid_q;
+  logic         res_valid_d;
+  line_addr_t   res_line_q;
+  line_addr_t   res_line_d;
+
+  // ROB head view
+  logic         lq_at_head;
+  logic         sq_at_head;
+  logic         head_flushed;
+  logic         op_killed;
+  logic         drained;
+  line_addr_t   lq_line;
+  line_addr_t   sq_line;
+  paddr_t       lq_paddr;
+  paddr_t       sq_paddr;
+  vaddr_t       sq_tval;
+  logic         lq_mem;
+  logic         lq_atomic_sq;
+  logic         lq_fence;
+  logic         fence_drain;
+  logic         sq_ready;
+
+  // Head actions
+  logic         lq_fault;
+  logic         atomic_fault;
+  logic         store_fault;
+  logic         any_fault;
+  logic         fence_go;
+  logic         lr_go;
+  logic         amo_go;
+  logic         sc_ready;
+  logic         sc_fail;
+  logic         sc_go;
+  logic         split_wait;
+
+  // Reservation and response
+  logic         inv_hits_res;
+  logic         sc_res_ok;
+  logic         armed_sc_ok;
+  logic         sc_consume;
+  logic         rsp_take;
+  logic         lr_res_set;
+  xdata_t       rsp_result;
+
+  // ===========================================================================
+  // ROB head view
+  // ===========================================================================
+
+  assign lq_at_head = lq_head_i.valid && (lq_head_i.rob_id == rob_head_id_i);
+  assign sq_at_head = sq_head_i.valid && (sq_head_i.rob_id == rob_head_id_i);
+  assign head_flushed = flush_valid_i && rob_killed(rob_head_id_i, flush_rob_id_i, rob_head_id_i);
+  // Kill only while the operation is the ROB head, because a retired one
+  // falls behind the new head and would look killed
+  assign op_killed = head_flushed && (op_q.rob_id == rob_head_id_i);
+  assign drained = sq_committed_empty_i && csb_empty_i;
+
+  // Pages hold the physical page number once translated
+  assign lq_paddr = {lq_head_i.page[PPN_W-1:0], lq_head_i.offset};
+  assign sq_paddr = {sq_head_i.page[PPN_W-1:0], sq_head_i.offset};
+  assign lq_line = lq_paddr[PA_W-1:LINE_OFS_W];
+  assign sq_line = sq_paddr[PA_W-1:LINE_OFS_W];
+
+  // A faulting store keeps its virtual page
+  assign sq_tval = {sq_head_i.page, sq_head_i.offset};
+
+  assign lq_mem = (lq_head_i.op == OP_LOAD) || (lq_head_i.op == OP_LR);
+  assign lq_atomic_sq = (lq_head_i.op == OP_SC) || (lq_head_i.op == OP_AMO);
+  assign lq_fence = (lq_head_i.op == OP_FENCE) || (lq_head_i.op == OP_FENCE_I);
+  assign sq_ready = sq_at_head && sq_head_i.addr_valid && sq_head_i.data_valid;
+
+  assign fence_drain = (lq_head_i.op == OP_FENCE_I)
+                    || lq_head_i.fence_pred[FenceWriteBit]
+                    || lq_head_i.fence_tso;
+
+  // ===========================================================================
+  // Head actions
+  // ===========================================================================
+
+  assign lq_fault = lq_at_head && lq_mem && lq_head_i.exc;
+  assign atomic_fault = lq_at_head && lq_atomic_sq && sq_at_head && sq_head_i.exc;
+  assign store_fault = sq_at_head && (sq_head_i.op == OP_STORE) && sq_head_i.exc;
+  assign any_fault = lq_fault || atomic_fault || store_fault;
+
+  assign fence_go = lq_at_head && lq_fence && (!fence_drain || drained);
+
+  assign lr_go = lq_at_head
+              && (lq_head_i.op == OP_LR)
+              && !lq_head_i.exc
+              && lq_head_i.at_head
+              && lq_head_i.translated
+              && !lq_head_i.split
+              && drained
+              && l1d_online_i;
+
+  assign amo_go = lq_at_head
+               && (lq_head_i.op == OP_AMO)
+               && sq_ready
+               && !sq_head_i.exc
+               && drained
+               && l1d_online_i;
+
+  // An invalidation of the reserved line in the same cycle comes first
+  assign inv_hits_res = inv_valid_i && res_valid_q && (inv_line_i == res_line_q);
+  assign sc_res_ok = res_valid_q && !inv_hits_res && (res_line_q == sq_line);
+  assign armed_sc_ok = res_valid_q && !inv_hits_res && (res_line_q == op_q.line);
+
+  assign sc_ready = lq_at_head && (lq_head_i.op == OP_SC) && sq_ready && !sq_head_i.exc;
+  assign sc_fail = sc_ready && !sc_res_ok;
+  assign sc_go = sc_ready && sc_res_ok && drained && l1d_online_i;
+
+  // Split loads and stores wait here, because their two-half sequence is not built
+  assign split_wait = (lq_at_head && (lq_head_i.op == OP_LOAD) && lq_head_i.split
+                       && !lq_head_i.exc)
+                   || (sq_at_head && (sq_head_i.op == OP_STORE) && sq_head_i.split
+                       && !sq_head_i.exc);
+
+  // ===========================================================================
+  // Atomic response
+  // ===========================================================================
+
+  assign rsp_take = amo_rsp_valid_i
+                 && ((state_q == ORD_RSP) || ((state_q == ORD_REQ) && amo_ready_i));
+
+  assign rsp_result = (op_q.op == OP_SC) ? XLEN'(amo_rsp_i.sc_fail) : load_format(
+      amo_rsp_i.data, op_q.dw_ofs, op_q.size, op_q.is_unsigned
+  );
+
+  assign lr_res_set = rsp_take && (op_q.op == OP_LR) && !(inv_valid_i && (inv_line_i == op_q.line));
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  always_comb begin
+    state_d      = state_q;
+    op_d         = op_q;
+    busy_d       = busy_q;
+    amo_valid_d  = amo_valid_q;
+    amo_d        = amo_q;
+    late_valid_d = late_valid_q;
+    late_wb_d    = late_wb_q;
+    cmpl_valid_d = 1'b0;
+    cmpl_d       = cmpl_q;
+    lq_done_d    = 1'b0;
+    sq_done_d    = 1'b0;
+    sc_consume   = 1'b0;
+
+    unique case (state_q)
+      ORD_IDLE: begin
+        op_d.rob_id = rob_head_id_i;
+        op_d.op = lq_at_head ? lq_head_i.op : OP_STORE;
+        op_d.size = lq_head_i.size;
+        op_d.is_unsigned = lq_head_i.is_unsigned;
+        op_d.dw_ofs      = (lq_head_i.op == OP_LR) ? lq_head_i.offset[DWORD_OFS_W-1:0]
+                                                   : sq_head_i.offset[DWORD_OFS_W-1:0];
+        op_d.pdst = lq_head_i.pdst;
+        op_d.line = (lq_head_i.op == OP_LR) ? lq_line : sq_line;
+
+        cmpl_d.rob_id = rob_head_id_i;
+        cmpl_d.exc = any_fault;
+        cmpl_d.cause = lq_fault ? lq_head_i.cause : sq_head_i.cause;
+        cmpl_d.tval = lq_fault ? lq_head_i.tval : sq_tval;
+
+        late_wb_d.pdst = lq_head_i.pdst;
+        late_wb_d.rob_id = rob_head_id_i;
+        late_wb_d.data = XLEN'(1);
+
+        amo_d.kind  = (lq_head_i.op == OP_LR) ? ATOM_LR :
+                      (lq_head_i.op == OP_SC) ? ATOM_SC : ATOM_AMO;
+        amo_d.amo = lq_head_i.amo;
+        amo_d.size = lq_head_i.size;
+        amo_d.aq = lq_head_i.aq || (MemModel == MM_RVTSO);
+        amo_d.rl = lq_head_i.rl || (MemModel == MM_RVTSO);
+        amo_d.paddr = (lq_head_i.op == OP_LR) ? lq_paddr : sq_paddr;
+        amo_d.data = (lq_head_i.op == OP_LR) ? '0 : sq_head_i.data;
+
+        if (head_flushed) begin
+          state_d = ORD_IDLE;
+        end else if (any_fault) begin
+          cmpl_valid_d = 1'b1;
+          lq_done_d    = lq_fault || atomic_fault;
+          sq_done_d    = atomic_fault || store_fault;
+          state_d      = ORD_DONE;
+        end else if (fence_go) begin
+          cmpl_valid_d = 1'b1;
+          lq_done_d    = 1'b1;
+          state_d      = ORD_DONE;
+        end else if (sc_fail) begin
+          late_valid_d = 1'b1;
+          sc_consume   = 1'b1;
+          state_d      = ORD_WB;
+        end else if (lr_go || amo_go || sc_go) begin
+          busy_d  = 1'b1;
+          state_d = ORD_ARM;
+        end
+      end
+
+      // A flush that takes the head in this cycle cancels the request
+      ORD_ARM: begin
+        if (op_killed) begin
+          busy_d  = 1'b0;
+          state_d = ORD_IDLE;
+        end else if ((op_q.op == OP_SC) && !armed_sc_ok) begin
+          late_valid_d = 1'b1;
+          sc_consume   = 1'b1;
+          state_d      = ORD_WB;
+        end else begin
+          amo_valid_d = 1'b1;
+          sc_consume  = op_q.op == OP_SC;
+          state_d     = ORD_REQ;
+        end
+      end
+
+      ORD_REQ: begin
+        if (amo_ready_i) begin
+          amo_valid_d = 1'b0;
+          state_d     = ORD_RSP;
+        end
+        if (rsp_take) begin
+          late_valid_d   = 1'b1;
+          late_wb_d.data = rsp_result;
+          state_d        = ORD_WB;
+        end
+      end
+
+      ORD_RSP: begin
+        if (rsp_take) begin
+          late_valid_d   = 1'b1;
+          late_wb_d.data = rsp_result;
+          state_d        = ORD_WB;
+        end
+      end
+
+      // Only a local SC failure can be flushed here, because it never raised head busy
+      ORD_WB: begin
+        if (op_killed) begin
+          late_valid_d = 1'b0;
+          state_d      = ORD_IDLE;
+        end else if (late_gnt_i) begin
+          late_valid_d = 1'b0;
+          lq_done_d    = 1'b1;
+          sq_done_d    = op_q.op != OP_LR;
+          state_d      = ORD_DONE;
+        end
+      end
+
+      ORD_DONE: begin
+        if ((rob_head_id_i != op_q.rob_id) || op_killed) begin
+          busy_d  = 1'b0;
+          state_d = ORD_IDLE;
+        end
+      end
+
+      default: begin
+        state_d = ORD_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ORD_IDLE;
+      busy_q       <= 1'b0;
+      amo_valid_q  <= 1'b0;
+      late_valid_q <= 1'b0;
+      cmpl_valid_q <= 1'b0;
+      lq_done_q    <= 1'b0;
+      sq_done_q    <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      busy_q       <= busy_d;
+      amo_valid_q  <= amo_valid_d;
+      late_valid_q <= late_valid_d;
+      cmpl_valid_q <= cmpl_valid_d;
+      lq_done_q    <= lq_done_d;
+      sq_done_q    <= sq_done_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_q      <= op_d;
+    amo_q     <= amo_d;
+    late_wb_q <= late_wb_d;
+    cmpl_q    <= cmpl_d;
+  end
+
+  // ===========================================================================
+  // LR reservation
+  // ===========================================================================
+
+  // Any SC uses it up, and a flush of the ROB head (a trap) drops it
+  always_comb begin
+    res_valid_d = res_valid_q && !inv_hits_res && !head_flushed && !sc_consume;
+    res_line_d  = res_line_q;
+    if (lr_res_set) begin
+      res_valid_d = 1'b1;
+      res_line_d  = op_q.line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+    end else begin
+      res_valid_q <= res_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    res_line_q <= res_line_d;
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign amo_valid_o       = amo_valid_q;
+  assign amo_o             = amo_q;
+  assign late_req_o.wb     = late_wb_q;
+  assign head_cmpl_valid_o = cmpl_valid_q;
+  assign head_cmpl_o       = cmpl_q;
+  assign head_busy_o       = busy_q;
+  assign lq_head_done_o    = lq_done_q;
+  assign sq_head_done_o    = sq_done_q;
+
+  // The kill masks the request to keep a dead ROB id off the late port,
+  // because a local SC failure can be flushed in its writeback cycle
+  assign late_req_o.valid  = late_valid_q && !op_killed;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{lq_head_i.lq_ptr, lq_head_i.fence_succ,
+                           sq_head_i.sq_ptr, sq_head_i.size};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HW_ASSERT_HANDSHAKE(a_amo_handshake, amo_valid_o, amo_ready_i, amo_o)
+  `HW_ASSERT(a_late_handshake, (late_req_o.valid && !late_gnt_i) |=> late_valid_q)
+  `HW_ASSERT(a_late_stable, (late_req_o.valid && !late_gnt_i) |=> $stable(late_wb_q))
+  `HW_ASSERT_NEVER(a_rsp_unexpected, amo_rsp_valid_i && !rsp_take)
+  `HW_ASSERT_NEVER(a_busy_head_flushed, busy_q && (state_q != ORD_ARM) && op_killed)
+  `HW_ASSERT_NEVER(a_request_without_busy, amo_valid_o && !head_busy_o)
+  `HW_ASSERT(a_busy_leads_request, $rose(amo_valid_o) |-> $past(head_busy_o))
+  `HW_ASSERT_NEVER(a_request_undrained, amo_valid_o && !drained)
+  `HW_ASSERT_NEVER(a_sc_unreserved,
+                   (state_q == ORD_ARM) && amo_valid_d && (op_q.op == OP_SC) && !armed_sc_ok)
+  `HW_ASSERT(a_cmpl_pulse, head_cmpl_valid_o |=> !head_cmpl_valid_o)
+  `HW_ASSERT(a_lq_done_pulse, lq_head_done_o |=> !lq_head_done_o)
+  `HW_ASSERT_KNOWN(a_outputs_known, {amo_valid_o, late_req_o.valid, head_cmpl_valid_o, head_busy_o,
+                                     lq_head_done_o, sq_head_done_o})
+
+  `HW_COVER(c_fence_drain_wait, (state_q == ORD_IDLE) && lq_at_head && lq_fence && !fence_go)
+  `HW_COVER(c_sc_local_fail, (state_q == ORD_IDLE) && sc_fail && !head_flushed)
+  `HW_COVER(c_sc_lost_when_armed, (state_q == ORD_ARM) && (op_q.op == OP_SC) && !armed_sc_ok)
+  `HW_COVER(c_arm_cancelled, (state_q == ORD_ARM) && op_killed)
+  `HW_COVER(c_split_wait, (state_q == ORD_IDLE) && split_wait)
+
+endmodule
