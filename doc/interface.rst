@@ -339,12 +339,11 @@ store data}. The store data is the register value in its low bytes, not
 shifted to the address. The LSU checks the reservation for an SC once, in the
 cycle before it presents the request, so the L1D must fail an SC whose line is
 invalidated or evicted while the request waits for ready. Every accepted
-request gets exactly one response
-(``l1d_amo_rsp_valid_i``, ``l1d_amo_rsp_i`` = {8 bytes, SC failed}), in the
-cycle of acceptance or later. For LR and AMO the data is the aligned doubleword that holds
-the location before the operation. An accepted SC or AMO is performed
-atomically, and ``sc_fail`` low says that the SC was performed. At most one
-atomic request is outstanding.
+request gets exactly one response (``l1d_amo_rsp_valid_i``, ``l1d_amo_rsp_i``
+= {8 bytes, SC failed}) at least one cycle later. For LR and AMO the data is
+the aligned doubleword that holds the location before the operation. An
+accepted SC or AMO is performed atomically, and ``sc_fail`` low says that the
+SC was performed. At most one atomic request is outstanding.
 
 4.6 Invalidations
 -----------------
