@@ -466,8 +466,8 @@ result is correct and a test must accept both.
        are not retired
      - RVTSO: a replay request for the oldest such load that is not at the
        ROB head. RVWMO: the loads are marked, and a replay request follows
-       for a marked load when an older load to an overlapping doubleword
-       executes later.
+       for a marked load when an older load that overlaps its bytes executes
+       later.
    * - A flush in the same cycle as dispatch
      - The slots are not allocated.
    * - A flush in the same cycle as retirement
@@ -507,9 +507,8 @@ CSB merge                      into the open entry of     into the youngest
 Write order to the L1D         any order across lines,    program order
                                program order per line
 Invalidation of a line read by marked, squashed when an   the oldest such load
-a load that has written back   older load to an           is squashed
-                               overlapping doubleword
-                               executes
+a load that has written back   older load that overlaps   is squashed
+                               its bytes executes
 ``aq`` and ``rl``              as written                 always both
 ============================== ========================== ======================
 

@@ -446,7 +446,8 @@ module hw_lsu
     events = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
       events.loads[p]       = ld_wb_valid_o[p];
-      events.forwards[p]    = ld_l4[p].valid && ld_l4[p].done && ld_l4[p].fwd_valid;
+      events.forwards[p]    = ld_l4[p].valid && ld_l4[p].done
+                              && (ld_l4[p].fwd_valid || ld_l4[p].fwd_csb);
       events.misses[p]      = ld_l4[p].valid && ld_l4[p].owed_set;
       events.pred_waits[p]  = ld_l4[p].valid && !ld_l4[p].done
                               && (ld_l4[p].wait_reason == WAIT_DEP);

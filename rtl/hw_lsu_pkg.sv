@@ -402,6 +402,7 @@ package hw_lsu_pkg;
     csb_idx_t   wait_csb;
     logic       owed_set;   // the L1D answered miss, a fill is owed to this index
     logic       fwd_valid;  // data came from this SQ store
+    logic       fwd_csb;    // data came from the CSB
     sq_ptr_t    fwd_sq;
     logic       dep_waited; // this pass followed a predicted-dependence wait
     logic       exc;

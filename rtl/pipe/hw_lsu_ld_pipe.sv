@@ -464,6 +464,7 @@ module hw_lsu_ld_pipe
     l3_result.wait_csb    = fwd_result_i.csb_idx;
     l3_result.owed_set    = l3_miss;
     l3_result.fwd_valid   = l3_use_fwd && fwd_result_i.from_sq;
+    l3_result.fwd_csb     = l3_use_fwd && !fwd_result_i.from_sq;
     l3_result.fwd_sq      = fwd_result_i.sq_ptr;
     l3_result.dep_waited  = l3_q.dep_waited;
     l3_result.exc         = l3_q.exc;
