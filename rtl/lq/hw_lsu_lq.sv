@@ -1,0 +1,594 @@
+// =============================================================================
+// hw_lsu_lq.sv : Load queue
+// =============================================================================
+
+`include "hw_assert.svh"
+
+module hw_lsu_lq
+  import hw_lsu_pkg::*;
+#(
+    parameter mem_model_e MemModel = MM_RVWMO
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation
+    input  disp_alloc_t [DISP_WIDTH-1:0] alloc_i,
+    input  ssp_d1_t     [DISP_WIDTH-1:0] ssp_d1_i,
+    output lq_ptr_t                      tail_o,
+    output lq_ptr_t                      head_o,
+    output lq_cnt_t                      free_o,
+    output lq_cnt_t                      count_o,
+
+    // ROB
+    input rob_id_t       rob_head_id_i,
+    input logic    [2:0] retire_cnt_i,
+    input logic          flush_valid_i,
+    input rob_id_t       flush_rob_id_i,
+
+    // Load pipes
+    output lq_replay_t  [LD_PIPES-1:0] replay_o,
+    output logic        [LD_PIPES-1:0] issue_ready_o,
+    input  lq_ptr_t     [LD_PIPES-1:0] rd_ptr_i,
+    output lq_rd_t      [LD_PIPES-1:0] rd_o,
+    output logic        [LQ_DEPTH-1:0] owed_o,
+    output lq_barrier_t                barrier_o,
+    input  ld_l2_t      [LD_PIPES-1:0] l2_i,
+    input  ld_l4_t      [LD_PIPES-1:0] l4_i,
+
+    // Wake sources
+    input sq_ptr_t                  sq_head_i,
+    input sq_view_t [ SQ_DEPTH-1:0] sq_view_i,
+    input logic     [CSB_DEPTH-1:0] csb_valid_i,
+    input logic                     st_addr_pulse_i,
+    input logic                     dtlb_refill_i,
+    input logic                     mshr_free_i,
+    input logic                     l1d_online_i,
+
+    // Searches
+    input st_search_t [ST_PIPES-1:0] st_search_i,
+    input logic                      inv_valid_i,
+    input line_addr_t                inv_line_i,
+
+    // Miss data and late writeback
+    input  logic      fill_valid_i,
+    input  l1d_fill_t fill_i,
+    output logic      fill_ready_o,
+    input  late_req_t late_req_i,
+    output logic      late_gnt_o,
+    output logic      late_wb_valid_o,
+    output wb_t       late_wb_o,
+
+    // Squash and ordering
+    output lq_squash_t squash_o,
+    output lq_head_t   head_view_o,
+    input  logic       head_done_i
+);
+
+  typedef logic [LQ_DEPTH-1:0] entry_vec_t;
+  typedef logic [LQ_IDX_W:0] lq_age_t;
+
+  // Pointer of a live entry, whose wrap bit follows from the head
+  function automatic lq_ptr_t entry_ptr(lq_idx_t idx, lq_ptr_t head);
+    entry_ptr.idx  = idx;
+    entry_ptr.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
+  endfunction
+
+  function automatic lq_idx_t encode(entry_vec_t onehot);
+    encode = '0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (onehot[i]) begin
+        encode = encode | lq_idx_t'(i);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  entry_vec_t                     valid_q;
+  entry_vec_t                     done_q;
+  entry_vec_t                     ready_q;
+  entry_vec_t                     in_pipe_q;
+  entry_vec_t                     searched_q;
+  entry_vec_t                     translated_q;
+  entry_vec_t                     mark_q;
+  entry_vec_t                     exc_q;
+  entry_vec_t                     split_q;
+  entry_vec_t                     fwd_valid_q;
+  entry_vec_t                     dep_valid_q;
+  entry_vec_t                     blocked_q;
+  ld_wait_e   [LQ_DEPTH-1:0]      wait_q;
+  entry_vec_t                     barrier_q;
+  mem_op_e    [LQ_DEPTH-1:0]      op_q;
+  amo_op_e    [LQ_DEPTH-1:0]      amo_q;
+  mem_size_e  [LQ_DEPTH-1:0]      size_q;
+  entry_vec_t                     unsigned_q;
+  entry_vec_t                     aq_q;
+  entry_vec_t                     rl_q;
+  logic       [LQ_DEPTH-1:0][3:0] fence_pred_q;
+  logic       [LQ_DEPTH-1:0][3:0] fence_succ_q;
+  entry_vec_t                     fence_tso_q;
+  rob_id_t    [LQ_DEPTH-1:0]      rob_id_q;
+  preg_t      [LQ_DEPTH-1:0]      pdst_q;
+  ssit_idx_t  [LQ_DEPTH-1:0]      ssit_idx_q;
+  sq_ptr_t    [LQ_DEPTH-1:0]      sq_tail_q;
+  sq_ptr_t    [LQ_DEPTH-1:0]      dep_sq_q;
+  vpn_t       [LQ_DEPTH-1:0]      page_q;
+  page_ofs_t  [LQ_DEPTH-1:0]      offset_q;
+  byte_mask_t [LQ_DEPTH-1:0]      mask_q;
+  exc_cause_e [LQ_DEPTH-1:0]      cause_q;
+  sq_ptr_t    [LQ_DEPTH-1:0]      wait_sq_q;
+  csb_idx_t   [LQ_DEPTH-1:0]      wait_csb_q;
+  sq_ptr_t    [LQ_DEPTH-1:0]      fwd_sq_q;
+
+  // ===========================================================================
+  // Pointers
+  // ===========================================================================
+
+  lq_ptr_t                        head_q;
+  lq_ptr_t                        head_d;
+  lq_ptr_t                        tail_q;
+  lq_ptr_t                        tail_d;
+  lq_age_t                        count;
+  lq_age_t    [LQ_DEPTH-1:0]      age;
+  logic       [         2:0]      alloc_cnt;
+  entry_vec_t                     retire;
+  entry_vec_t                     head_vec;
+  entry_vec_t                     kill;
+  entry_vec_t                     killed_q;
+  logic                           walkback_q;
+  logic       [         0:0]      walkback_any;
+  entry_vec_t [         0:0]      walkback_oldest;
+  rob_id_t                        flush_age;
+
+  always_comb begin
+    alloc_cnt = '0;
+    for (int s = 0; s < DISP_WIDTH; s++) begin
+      alloc_cnt += 3'(alloc_i[s].lq_we);
+    end
+  end
+
+  assign count   = lq_age(tail_q, head_q);
+  assign count_o = lq_cnt_t'(count);
+  assign free_o  = lq_cnt_t'(LQ_DEPTH) - lq_cnt_t'(count);
+  assign head_o  = head_q;
+  assign tail_o  = tail_q;
+
+  // Age of every index relative to the head, meaningful for live entries
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      age[i]      = lq_age(entry_ptr(lq_idx_t'(i), head_q), head_q);
+      head_vec[i] = lq_idx_t'(i) == head_q.idx;
+    end
+  end
+
+  // Retirement frees up to four entries from the head
+  always_comb begin
+    retire = '0;
+    for (int k = 0; k < LD_RETIRE_W; k++) begin
+      if (3'(k) < retire_cnt_i) begin
+        retire[lq_ptr_add(head_q, k).idx] = 1'b1;
+      end
+    end
+  end
+
+  assign head_d = lq_ptr_add(head_q, 32'(retire_cnt_i));
+
+  // Flush kills by ROB age in its own cycle
+  assign flush_age = rob_age(flush_rob_id_i, rob_head_id_i);
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      kill[i] = flush_valid_i && valid_q[i] && (rob_age(rob_id_q[i], rob_head_id_i) >= flush_age);
+    end
+  end
+
+  // The killed entries are the youngest ones, and the tail walks back to the
+  // oldest of them in the cycle after the flush
+  hw_lsu_lq_pick #(
+      .Depth(LQ_DEPTH),
+      .Picks(1)
+  ) u_walkback_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (killed_q),
+      .start_i (head_q.idx),
+      .valid_o (walkback_any),
+      .onehot_o(walkback_oldest)
+  );
+
+  always_comb begin
+    if (walkback_q && walkback_any[0]) begin
+      tail_d = entry_ptr(encode(walkback_oldest[0]), head_q);
+    end else begin
+      tail_d = lq_ptr_add(tail_q, 32'(alloc_cnt));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q     <= '0;
+      tail_q     <= '0;
+      killed_q   <= '0;
+      walkback_q <= 1'b0;
+    end else begin
+      head_q     <= head_d;
+      tail_q     <= tail_d;
+      killed_q   <= kill;
+      walkback_q <= flush_valid_i;
+    end
+  end
+
+  // ===========================================================================
+  // Response-owed bits
+  // ===========================================================================
+
+  entry_vec_t       owed_q;
+  entry_vec_t [1:0] owed_seen_q;
+  logic       [1:0] online_seen_q;
+  entry_vec_t       owed_set;
+  entry_vec_t       owed_clear;
+  logic             fill_take;
+  logic             fill_use;
+
+  assign fill_take = fill_valid_i && fill_ready_o;
+
+  // Fills that arrive before the L1D is online answer requests made before
+  // the reset and are dropped
+  assign fill_use  = fill_take && l1d_online_i;
+
+  // A miss answered to a pass that a flush has since killed still owes its
+  // data. owed_set is therefore taken without the pass valid.
+  always_comb begin
+    owed_set   = '0;
+    owed_clear = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (l4_i[p].owed_set) begin
+        owed_set[l4_i[p].lq_ptr.idx] = 1'b1;
+      end
+    end
+    if (fill_use) begin
+      owed_clear[fill_i.id] = 1'b1;
+    end
+  end
+
+  // History of the owed bits and the online state, for a load in L2 to see
+  // what its pass read in L0 and L1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q        <= '0;
+      owed_seen_q   <= '0;
+      online_seen_q <= '0;
+    end else begin
+      owed_q        <= (owed_q | owed_set) & ~owed_clear;
+      owed_seen_q   <= {owed_seen_q[0], owed_q};
+      online_seen_q <= {online_seen_q[0], l1d_online_i};
+    end
+  end
+
+  assign owed_o = owed_q;
+
+  // ===========================================================================
+  // Searches
+  // ===========================================================================
+
+  entry_vec_t                inval_hit;
+  entry_vec_t                load_vec;
+  entry_vec_t                done_now;
+  entry_vec_t                rob_head;
+  dw_addr_t   [LQ_DEPTH-1:0] entry_dw;
+  logic                      head_at_rob;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      load_vec[i] = op_q[i] == OP_LOAD;
+      entry_dw[i] = {page_q[i][PPN_W-1:0], offset_q[i][PAGE_OFS_W-1:DWORD_OFS_W]};
+    end
+  end
+
+  always_comb begin
+    done_now = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (l4_i[p].valid && l4_i[p].done) begin
+        done_now[l4_i[p].lq_ptr.idx] = 1'b1;
+      end
+    end
+  end
+
+  // Only the LQ head can be the operation at the ROB head
+  assign head_at_rob = valid_q[head_q.idx] && (rob_id_q[head_q.idx] == rob_head_id_i);
+  assign rob_head    = head_at_rob ? head_vec : '0;
+
+  hw_lsu_lq_search #(
+      .MemModel(MemModel)
+  ) u_search (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .head_i     (head_q),
+      .age_i      (age),
+      .valid_i    (valid_q),
+      .searched_i (searched_q),
+      .load_i     (load_vec),
+      .done_i     (done_q | done_now),
+      .mark_i     (mark_q),
+      .leave_i    (kill | retire),
+      .rob_head_i (rob_head),
+      .dw_i       (entry_dw),
+      .mask_i     (mask_q),
+      .fwd_valid_i(fwd_valid_q),
+      .fwd_sq_i   (fwd_sq_q),
+      .rob_id_i   (rob_id_q),
+      .ssit_idx_i (ssit_idx_q),
+      .sq_head_i  (sq_head_i),
+      .st_search_i(st_search_i),
+      .l2_i       (l2_i),
+      .inv_valid_i(inv_valid_i),
+      .inv_line_i (inv_line_i),
+      .inval_hit_o(inval_hit),
+      .squash_o   (squash_o)
+  );
+
+  // ===========================================================================
+  // Wake and replay
+  // ===========================================================================
+
+  entry_vec_t wake;
+  entry_vec_t candidate;
+  entry_vec_t replay_pick;
+
+  hw_lsu_lq_wake u_wake (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .head_i         (head_q),
+      .age_i          (age),
+      .valid_i        (valid_q),
+      .done_i         (done_q),
+      .barrier_i      (barrier_q),
+      .wait_i         (wait_q),
+      .wait_sq_i      (wait_sq_q),
+      .wait_csb_i     (wait_csb_q),
+      .sq_tail_i      (sq_tail_q),
+      .blocked_i      (blocked_q),
+      .owed_i         (owed_q),
+      .sq_head_i      (sq_head_i),
+      .sq_view_i      (sq_view_i),
+      .csb_valid_i    (csb_valid_i),
+      .st_addr_pulse_i(st_addr_pulse_i),
+      .dtlb_refill_i  (dtlb_refill_i),
+      .mshr_free_i    (mshr_free_i),
+      .l1d_online_i   (l1d_online_i),
+      .wake_o         (wake),
+      .barrier_o      (barrier_o)
+  );
+
+  // A load killed in its select cycle is still replayed, and the pipe drops it
+  // at L0 by the flush of the cycle before. This keeps the flush compare off
+  // the select path.
+  assign candidate = valid_q & ready_q & ~in_pipe_q & ~done_q;
+
+  hw_lsu_lq_select u_select (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .head_i       (head_q),
+      .ready_i      (candidate),
+      .pick_o       (replay_pick),
+      .replay_o     (replay_o),
+      .issue_ready_o(issue_ready_o)
+  );
+
+  // ===========================================================================
+  // Miss data and late writeback
+  // ===========================================================================
+
+  entry_vec_t fill_hit;
+  entry_vec_t fill_wb;
+  logic       late_valid_q;
+  logic       active_q;
+  wb_t        late_wb_q;
+  lq_idx_t    fill_idx;
+
+  assign fill_idx     = fill_i.id;
+  assign late_gnt_o   = late_req_i.valid;
+  assign fill_ready_o = active_q && !late_req_i.valid;
+
+  always_comb begin
+    fill_hit = '0;
+    if (fill_use) begin
+      fill_hit[fill_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      late_valid_q <= 1'b0;
+    end else begin
+      active_q     <= 1'b1;
+      late_valid_q <= late_req_i.valid || (fill_wb != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (late_req_i.valid) begin
+      late_wb_q <= late_req_i.wb;
+    end else if (fill_wb != '0) begin
+      late_wb_q.pdst <= pdst_q[fill_idx];
+      late_wb_q.rob_id <= rob_id_q[fill_idx];
+      late_wb_q.data <= load_format(
+          fill_i.data, offset_q[fill_idx][DWORD_OFS_W-1:0], size_q[fill_idx], unsigned_q[fill_idx]
+      );
+    end
+  end
+
+  assign late_wb_valid_o = late_valid_q;
+  assign late_wb_o       = late_wb_q;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_entry
+    hw_lsu_lq_entry #(
+        .MemModel(MemModel),
+        .Index   (i)
+    ) u_entry (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .alloc_i      (alloc_i),
+        .ssp_d1_i     (ssp_d1_i),
+        .l2_i         (l2_i),
+        .l4_i         (l4_i),
+        .kill_i       (kill[i]),
+        .retire_i     (retire[i]),
+        .pick_i       (replay_pick[i]),
+        .wake_i       (wake[i]),
+        .fill_i       (fill_hit[i]),
+        .inval_hit_i  (inval_hit[i]),
+        .rob_head_i   (rob_head[i]),
+        .head_done_i  (head_done_i && head_vec[i]),
+        .owed_seen_i  (owed_seen_q[0][i] || owed_seen_q[1][i]),
+        .online_seen_i(&online_seen_q),
+        .fill_wb_o    (fill_wb[i]),
+        .valid_o      (valid_q[i]),
+        .done_o       (done_q[i]),
+        .ready_o      (ready_q[i]),
+        .in_pipe_o    (in_pipe_q[i]),
+        .searched_o   (searched_q[i]),
+        .translated_o (translated_q[i]),
+        .mark_o       (mark_q[i]),
+        .exc_o        (exc_q[i]),
+        .split_o      (split_q[i]),
+        .fwd_valid_o  (fwd_valid_q[i]),
+        .dep_valid_o  (dep_valid_q[i]),
+        .blocked_o    (blocked_q[i]),
+        .wait_o       (wait_q[i]),
+        .barrier_o    (barrier_q[i]),
+        .op_o         (op_q[i]),
+        .amo_o        (amo_q[i]),
+        .size_o       (size_q[i]),
+        .is_unsigned_o(unsigned_q[i]),
+        .aq_o         (aq_q[i]),
+        .rl_o         (rl_q[i]),
+        .fence_pred_o (fence_pred_q[i]),
+        .fence_succ_o (fence_succ_q[i]),
+        .fence_tso_o  (fence_tso_q[i]),
+        .rob_id_o     (rob_id_q[i]),
+        .pdst_o       (pdst_q[i]),
+        .ssit_idx_o   (ssit_idx_q[i]),
+        .sq_tail_o    (sq_tail_q[i]),
+        .dep_sq_o     (dep_sq_q[i]),
+        .page_o       (page_q[i]),
+        .offset_o     (offset_q[i]),
+        .mask_o       (mask_q[i]),
+        .cause_o      (cause_q[i]),
+        .wait_sq_o    (wait_sq_q[i]),
+        .wait_csb_o   (wait_csb_q[i]),
+        .fwd_sq_o     (fwd_sq_q[i])
+    );
+  end
+
+  // ===========================================================================
+  // Read ports and head view
+  // ===========================================================================
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      rd_o[p].op          = op_q[rd_ptr_i[p].idx];
+      rd_o[p].size        = size_q[rd_ptr_i[p].idx];
+      rd_o[p].is_unsigned = unsigned_q[rd_ptr_i[p].idx];
+      rd_o[p].pdst        = pdst_q[rd_ptr_i[p].idx];
+      rd_o[p].rob_id      = rob_id_q[rd_ptr_i[p].idx];
+      rd_o[p].sq_tail     = sq_tail_q[rd_ptr_i[p].idx];
+      rd_o[p].dep_valid   = dep_valid_q[rd_ptr_i[p].idx];
+      rd_o[p].dep_sq      = dep_sq_q[rd_ptr_i[p].idx];
+      rd_o[p].translated  = translated_q[rd_ptr_i[p].idx];
+      rd_o[p].page        = page_q[rd_ptr_i[p].idx];
+      rd_o[p].offset      = offset_q[rd_ptr_i[p].idx];
+    end
+  end
+
+  always_comb begin
+    head_view_o.valid = valid_q[head_q.idx];
+    head_view_o.lq_ptr = head_q;
+    head_view_o.op = op_q[head_q.idx];
+    head_view_o.amo = amo_q[head_q.idx];
+    head_view_o.size = size_q[head_q.idx];
+    head_view_o.is_unsigned = unsigned_q[head_q.idx];
+    head_view_o.aq = aq_q[head_q.idx];
+    head_view_o.rl = rl_q[head_q.idx];
+    head_view_o.fence_pred = fence_pred_q[head_q.idx];
+    head_view_o.fence_succ = fence_succ_q[head_q.idx];
+    head_view_o.fence_tso = fence_tso_q[head_q.idx];
+    head_view_o.rob_id = rob_id_q[head_q.idx];
+    head_view_o.pdst = pdst_q[head_q.idx];
+    head_view_o.at_head     = valid_q[head_q.idx] && !done_q[head_q.idx]
+                           && (wait_q[head_q.idx] == WAIT_HEAD);
+    head_view_o.exc = exc_q[head_q.idx];
+    head_view_o.cause = cause_q[head_q.idx];
+    head_view_o.tval = {page_q[head_q.idx], offset_q[head_q.idx]};
+    head_view_o.split = split_q[head_q.idx];
+    head_view_o.translated = translated_q[head_q.idx];
+    head_view_o.page = page_q[head_q.idx];
+    head_view_o.offset = offset_q[head_q.idx];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  entry_vec_t window;
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      window[i] = age[i] < count;
+    end
+  end
+`endif
+
+  `HW_ASSERT_NEVER(a_alloc_in_flush, flush_valid_i && (alloc_cnt != '0))
+  `HW_ASSERT_NEVER(a_alloc_in_walkback, walkback_q && (alloc_cnt != '0))
+  `HW_ASSERT_NEVER(a_alloc_overflow, (count + lq_age_t'(alloc_cnt)) > lq_age_t'(LQ_DEPTH))
+  `HW_ASSERT_NEVER(a_retire_overflow, lq_age_t'(retire_cnt_i) > count)
+  `HW_ASSERT_NEVER(a_retire_killed, |(retire & kill))
+  `HW_ASSERT_NEVER(a_live_outside, |(valid_q & ~window))
+  `HW_ASSERT_NEVER(a_fill_not_owed, fill_use && !owed_q[fill_idx])
+  `HW_ASSERT_NEVER(a_late_collision, late_req_i.valid && fill_take)
+  `HW_ASSERT_ONEHOT0(a_fill_wb_onehot, fill_wb)
+  `HW_ASSERT_KNOWN(a_late_known, late_wb_valid_o)
+  `HW_ASSERT_KNOWN(a_fill_ready_known, fill_ready_o)
+  `HW_ASSERT_NEVER(a_retire_width, retire_cnt_i > 3'(LD_RETIRE_W))
+
+  `HW_COVER(c_two_replays, replay_o[0].valid && replay_o[1].valid)
+  `HW_COVER(c_walkback, walkback_q && walkback_any[0])
+  `HW_COVER(c_violation, squash_o.valid && squash_o.violation)
+  `HW_COVER(c_inval_squash, squash_o.valid && !squash_o.violation)
+  `HW_COVER(c_fill_dropped, fill_use && (fill_wb == '0))
+  `HW_COVER(c_full, count == lq_age_t'(LQ_DEPTH))
+
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_replay
+    `HW_ASSERT(a_replay_live,
+               replay_o[p].valid |-> in_pipe_q[replay_o[p].lq_ptr.idx]
+                                     && (valid_q[replay_o[p].lq_ptr.idx] || walkback_q))
+  end
+
+`ifndef SYNTHESIS
+  // Every allocated pointer follows the tail in slot order
+  for (genvar s = 0; s < DISP_WIDTH; s++) begin : g_assert_alloc
+    logic [2:0] ahead;
+
+    always_comb begin
+      ahead = '0;
+      for (int t = 0; t < s; t++) begin
+        ahead += 3'(alloc_i[t].lq_we);
+      end
+    end
+
+    `HW_ASSERT(a_alloc_order,
+               alloc_i[s].lq_we |-> (alloc_i[s].lq_ptr == lq_ptr_add(tail_q, 32'(ahead))))
+  end
+`endif
+
+endmodule

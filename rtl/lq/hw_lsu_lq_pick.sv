@@ -1,0 +1,67 @@
+// =============================================================================
+// hw_lsu_lq_pick.sv : Oldest requests in the load queue ring
+// =============================================================================
+
+`include "hw_assert.svh"
+
+module hw_lsu_lq_pick #(
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Picks = 1,
+    localparam int unsigned IdxW  = $clog2(Depth)
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic [Depth-1:0]            req_i,
+    input  logic [ IdxW-1:0]            start_i,
+    output logic [Picks-1:0]            valid_o,
+    output logic [Picks-1:0][Depth-1:0] onehot_o
+);
+
+  typedef logic [Depth-1:0] vec_t;
+
+  // Lowest set bit by a parallel prefix OR, whose depth grows with log2 of Depth
+  function automatic vec_t lowest(vec_t vec);
+    vec_t seen;
+    seen = vec;
+    for (int step = 1; step < Depth; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    lowest = vec & ~(seen << 1);
+  endfunction
+
+  vec_t             from_start;
+  vec_t [Picks-1:0] remaining;
+
+  // Entries from the start index to the top are older than those below it
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      from_start[i] = IdxW'(i) >= start_i;
+    end
+  end
+
+  assign remaining[0] = req_i;
+
+  // Both halves are searched in parallel, and the upper one wins when it has a request
+  for (genvar k = 0; k < Picks; k++) begin : g_pick
+    vec_t upper;
+
+    assign upper       = remaining[k] & from_start;
+    assign onehot_o[k] = (upper != '0) ? lowest(upper) : lowest(remaining[k]);
+    assign valid_o[k]  = remaining[k] != '0;
+
+    if (k + 1 < Picks) begin : g_next
+      assign remaining[k+1] = remaining[k] & ~onehot_o[k];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  for (genvar k = 0; k < Picks; k++) begin : g_assert
+    `HW_ASSERT_ONEHOT0(a_pick_onehot, onehot_o[k])
+    `HW_ASSERT_NEVER(a_pick_unrequested, |(onehot_o[k] & ~req_i))
+    `HW_ASSERT(a_pick_valid, valid_o[k] == (onehot_o[k] != '0))
+  end
+
+endmodule

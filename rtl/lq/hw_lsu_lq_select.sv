@@ -1,0 +1,86 @@
+// =============================================================================
+// hw_lsu_lq_select.sv : Load queue replay select
+// =============================================================================
+
+`include "hw_assert.svh"
+
+module hw_lsu_lq_select
+  import hw_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  lq_ptr_t                head_i,
+    input  logic    [LQ_DEPTH-1:0] ready_i,
+    output logic    [LQ_DEPTH-1:0] pick_o,
+
+    output lq_replay_t [LD_PIPES-1:0] replay_o,
+    output logic       [LD_PIPES-1:0] issue_ready_o
+);
+
+  typedef logic [LQ_DEPTH-1:0] entry_vec_t;
+
+  function automatic lq_idx_t encode(entry_vec_t onehot);
+    encode = '0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (onehot[i]) begin
+        encode = encode | lq_idx_t'(i);
+      end
+    end
+  endfunction
+
+  logic       [LD_PIPES-1:0] pick_valid;
+  entry_vec_t [LD_PIPES-1:0] pick;
+  lq_replay_t [LD_PIPES-1:0] replay_d;
+  lq_replay_t [LD_PIPES-1:0] replay_q;
+  logic       [LD_PIPES-1:0] issue_ready_q;
+
+  // The oldest ready load goes to pipe 0 and the next one to pipe 1
+  hw_lsu_lq_pick #(
+      .Depth(LQ_DEPTH),
+      .Picks(LD_PIPES)
+  ) u_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (ready_i),
+      .start_i (head_i.idx),
+      .valid_o (pick_valid),
+      .onehot_o(pick)
+  );
+
+  always_comb begin
+    pick_o = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      pick_o |= pick[p];
+      replay_d[p].valid = pick_valid[p];
+      replay_d[p].lq_ptr.idx = encode(pick[p]);
+      replay_d[p].lq_ptr.wrap = (replay_d[p].lq_ptr.idx >= head_i.idx) ? head_i.wrap : !head_i.wrap;
+    end
+  end
+
+  // Issue ready falls in the same cycle as the replay it makes room for
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q      <= '0;
+      issue_ready_q <= '0;
+    end else begin
+      replay_q      <= replay_d;
+      issue_ready_q <= ~pick_valid;
+    end
+  end
+
+  assign replay_o      = replay_q;
+  assign issue_ready_o = issue_ready_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HW_ASSERT_KNOWN(a_ready_known, issue_ready_o)
+  `HW_ASSERT_NEVER(a_ready_replay, |(issue_ready_o &{replay_o[1].valid, replay_o[0].valid}))
+  `HW_ASSERT_NEVER(
+      a_replay_same,
+      replay_o[0].valid && replay_o[1].valid && (replay_o[0].lq_ptr == replay_o[1].lq_ptr))
+  `HW_ASSERT_NEVER(a_replay_order, replay_o[1].valid && !replay_o[0].valid)
+
+endmodule

@@ -1,0 +1,144 @@
+// =============================================================================
+// hw_lsu_lq_wake.sv : Load queue wake conditions and barrier pointer
+// =============================================================================
+
+`include "hw_assert.svh"
+
+module hw_lsu_lq_wake
+  import hw_lsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry state
+    input lq_ptr_t                             head_i,
+    input logic     [LQ_DEPTH-1:0][LQ_IDX_W:0] age_i,
+    input logic     [LQ_DEPTH-1:0]             valid_i,
+    input logic     [LQ_DEPTH-1:0]             done_i,
+    input logic     [LQ_DEPTH-1:0]             barrier_i,
+    input ld_wait_e [LQ_DEPTH-1:0]             wait_i,
+    input sq_ptr_t  [LQ_DEPTH-1:0]             wait_sq_i,
+    input csb_idx_t [LQ_DEPTH-1:0]             wait_csb_i,
+    input sq_ptr_t  [LQ_DEPTH-1:0]             sq_tail_i,
+    input logic     [LQ_DEPTH-1:0]             blocked_i,
+    input logic     [LQ_DEPTH-1:0]             owed_i,
+
+    // Wake sources
+    input sq_ptr_t                  sq_head_i,
+    input sq_view_t [ SQ_DEPTH-1:0] sq_view_i,
+    input logic     [CSB_DEPTH-1:0] csb_valid_i,
+    input logic                     st_addr_pulse_i,
+    input logic                     dtlb_refill_i,
+    input logic                     mshr_free_i,
+    input logic                     l1d_online_i,
+
+    output logic        [LQ_DEPTH-1:0] wake_o,
+    output lq_barrier_t                barrier_o
+);
+
+  typedef logic [LQ_DEPTH-1:0] entry_vec_t;
+  typedef logic [LQ_IDX_W:0] lq_age_t;
+
+  function automatic lq_idx_t encode(entry_vec_t onehot);
+    encode = '0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (onehot[i]) begin
+        encode = encode | lq_idx_t'(i);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Barrier pointer
+  // ===========================================================================
+
+  // The pointer is a flop. A finished barrier therefore holds younger loads
+  // for one extra cycle, which is safe.
+  entry_vec_t        barrier_live;
+  logic        [0:0] barrier_any;
+  entry_vec_t  [0:0] barrier_oldest;
+  lq_ptr_t           barrier_ptr;
+  lq_barrier_t       barrier_q;
+  lq_age_t           barrier_age;
+
+  assign barrier_live = valid_i & barrier_i & ~done_i;
+
+  hw_lsu_lq_pick #(
+      .Depth(LQ_DEPTH),
+      .Picks(1)
+  ) u_barrier_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (barrier_live),
+      .start_i (head_i.idx),
+      .valid_o (barrier_any),
+      .onehot_o(barrier_oldest)
+  );
+
+  assign barrier_ptr.idx  = encode(barrier_oldest[0]);
+  assign barrier_ptr.wrap = (barrier_ptr.idx >= head_i.idx) ? head_i.wrap : !head_i.wrap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      barrier_q <= '0;
+    end else begin
+      barrier_q.valid  <= barrier_any[0];
+      barrier_q.lq_ptr <= barrier_ptr;
+    end
+  end
+
+  assign barrier_o   = barrier_q;
+  assign barrier_age = lq_age(barrier_q.lq_ptr, head_i);
+
+  // ===========================================================================
+  // Wake conditions
+  // ===========================================================================
+
+  logic [SQ_DEPTH-1:0] sq_valid;
+  logic [SQ_DEPTH-1:0] sq_data_valid;
+  logic [SQ_DEPTH-1:0] sq_resolved;
+
+  always_comb begin
+    for (int j = 0; j < SQ_DEPTH; j++) begin
+      sq_valid[j]      = sq_view_i[j].valid;
+      sq_data_valid[j] = sq_view_i[j].data_valid;
+      sq_resolved[j]   = sq_view_i[j].set_resolved;
+    end
+  end
+
+  // Every condition is a level. One that is met while the load parks wakes it
+  // in the next cycle.
+  for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_entry
+    sq_idx_t store_idx;
+    logic    store_live;
+
+    assign store_idx = wait_sq_i[i].idx;
+    assign store_live = sq_valid[store_idx] && (sq_age(
+        wait_sq_i[i], sq_head_i
+    ) < sq_age(
+        sq_tail_i[i], sq_head_i
+    ));
+
+    always_comb begin
+      unique case (wait_i[i])
+        WAIT_DEP:     wake_o[i] = !(store_live && !sq_resolved[store_idx]);
+        WAIT_ADDR:    wake_o[i] = st_addr_pulse_i;
+        WAIT_DATA:    wake_o[i] = !(store_live && !sq_data_valid[store_idx]);
+        WAIT_SQ:      wake_o[i] = !store_live;
+        WAIT_CSB:     wake_o[i] = !csb_valid_i[wait_csb_i[i]];
+        WAIT_BARRIER: wake_o[i] = !barrier_q.valid || (age_i[i] < barrier_age);
+        WAIT_TLB:     wake_o[i] = dtlb_refill_i;
+        WAIT_MSHR:    wake_o[i] = mshr_free_i || (blocked_i[i] && !owed_i[i] && l1d_online_i);
+        default:      wake_o[i] = 1'b0;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HW_ASSERT_KNOWN(a_barrier_known, barrier_o.valid)
+  `HW_ASSERT(a_barrier_entry, barrier_o.valid |-> barrier_i[barrier_o.lq_ptr.idx])
+
+endmodule
