@@ -419,7 +419,9 @@ store-set predictor's valid bits, the LR reservation, the response-owed bits
 and the event counters, and restores ``CTRL``. RAM contents are not cleared
 and are masked by the valid bits.
 
-Dispatch and issue are accepted from the first cycle after reset. The L1D can
+The ready outputs are flops reset to zero. They rise at the first clock edge
+after ``rst_ni`` is released, so dispatch, issue and miss data are accepted
+from the cycle that follows that edge. The L1D can
 still answer requests made before the reset, so after a reset the LSU sends no
 L1D request of any kind and drops every L1D response until it has seen
 ``l1d_idle_i`` high. ``STATUS[24]`` shows when that has happened. Loads that
