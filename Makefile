@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration and mutants
+# Makefile : lint, test, elaboration, mutants and models
 # =============================================================================
 
 BUILD_DIR ?= build
@@ -8,7 +8,7 @@ FILELIST  := rtl/hw_lsu.f
 export TMPDIR ?= /tmp
 
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants model clean
 
 all: lint test elab
 
@@ -53,6 +53,29 @@ elab:
 
 mutants:
 	scripts/mutants.sh run $(BUILD_DIR)/mutants
+
+# -----------------------------------------------------------------------------
+# Murphi models, run outside CI (Debian package rumur)
+# -----------------------------------------------------------------------------
+
+# State packing is off because it made the runs about six times slower. The
+# liveness property replaces rumur's own deadlock check.
+RUMUR := rumur --pack-state off --deadlock-detection off
+
+model:
+	@command -v rumur >/dev/null || { echo "rumur is not installed (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/model
+	@cp model/hw_lsu_msg.m $(BUILD_DIR)/model/msg_rvwmo.m
+	@sed 's/^  BUILD_TSO *: false;/  BUILD_TSO : true;/' model/hw_lsu_msg.m > $(BUILD_DIR)/model/msg_rvtso.m
+	@grep -q '^  BUILD_TSO : true;' $(BUILD_DIR)/model/msg_rvtso.m
+	@cp model/hw_lsu_pipe.m $(BUILD_DIR)/model/pipe.m
+	@set -e; for m in msg_rvwmo msg_rvtso pipe; do \
+	  $(RUMUR) -o $(BUILD_DIR)/model/$$m.c $(BUILD_DIR)/model/$$m.m; \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$m $(BUILD_DIR)/model/$$m.c -lpthread; \
+	  status=0; timeout 300 $(BUILD_DIR)/model/$$m > $(BUILD_DIR)/model/$$m.log 2>&1 || status=$$?; \
+	  echo "$$m: $$(grep -h 'states, .* rules fired in' $(BUILD_DIR)/model/$$m.log | tail -n 1)"; \
+	  [ $$status -eq 0 ] && grep -q 'No error found' $(BUILD_DIR)/model/$$m.log; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR)
