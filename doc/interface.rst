@@ -467,9 +467,12 @@ result is correct and a test must accept both.
    * - An invalidation of a line read by loads that have written back and
        are not retired
      - RVTSO: a replay request for the oldest such load that is not at the
-       ROB head. RVWMO: the loads are marked, and a replay request follows
-       for a marked load when an older load that overlaps its bytes executes
-       later.
+       ROB head and does not retire in that cycle. RVWMO: the loads are
+       marked, and a replay request follows for a marked load when an older
+       load that overlaps its bytes executes later, in L2 or by a result on
+       the late port (miss data or an LR result).
+   * - An invalidation of a load's line while the load is in L4
+     - The load counts as written back, as in the row above.
    * - A flush in the same cycle as dispatch
      - The slots are not allocated.
    * - A flush in the same cycle as retirement
@@ -478,6 +481,10 @@ result is correct and a test must accept both.
      - The ROB may ignore a request for a load that the flush kills.
    * - A flush in the same cycle as miss data for a killed load
      - The miss data is accepted and dropped.
+   * - An invalidation of the line of an LR that the L1D has accepted and
+       not yet answered
+     - The reservation is set when the L1D accepts the LR, so the
+       invalidation clears it and a later SC fails.
    * - An SC in the same cycle as an invalidation of its line
      - The invalidation comes first. The reservation is cleared and the SC
        fails without an L1D request.

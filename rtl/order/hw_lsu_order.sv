@@ -211,7 +211,10 @@ module hw_lsu_order
       amo_rsp_i.data, op_q.dw_ofs, op_q.size, op_q.is_unsigned
   );
 
-  assign lr_res_set = rsp_take && (op_q.op == OP_LR) && !(inv_valid_i && (inv_line_i == op_q.line));
+  // The reservation starts when the L1D takes the LR, so that a store of another hart between
+  // the read and the response still clears it
+  assign lr_res_set = (state_q == ORD_REQ) && amo_ready_i && (op_q.op == OP_LR)
+                   && !(inv_valid_i && (inv_line_i == op_q.line));
 
   // ===========================================================================
   // Sequencer
