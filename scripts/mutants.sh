@@ -3,7 +3,7 @@
 # mutants.sh : draw and run the RTL mutant table
 # =============================================================================
 # Usage: mutants.sh draw N SEED   add N rows (half control, half data) to the table
-#        mutants.sh run BUILD_DIR  run every row whose unit is listed in CI_UNITS
+#        mutants.sh run BUILD_DIR  run every row whose unit is listed in ci_units.txt
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -80,41 +80,60 @@ draw() {
 # Run
 # -----------------------------------------------------------------------------
 
+# One mutant: copy the RTL and testbench, plant the fault, build, run its test
+run_one() {
+  local out=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy=$out/$id at seed plusargs
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv "$copy/"
+
+  # Follow the drawn text if edits have moved its line
+  at=$(awk -v n="$line" -v text="$old" '{ sub(/^ +/, "") } $0 == text { hits[++count] = NR }
+    END { best = 0; for (k = 1; k <= count; k++) if (best == 0 || (hits[k] - n) ^ 2 < (best - n) ^ 2) best = hits[k]; print best }' "$file")
+  if [ "$at" = 0 ]; then
+    echo "$id: NOT RUN, the drawn line is gone from $file"
+    return
+  fi
+  awk -v n="$at" -v old="$old" -v new="$new" 'NR == n { sub(/[^ ].*$/, ""); print $0 new; next } { print }' \
+    "$file" > "$copy/$file"
+
+  read -r seed plusargs < <(awk -v t="$test" '$1 == t { $1 = ""; print; exit }' dv/tests/test_list.txt)
+  if [ -z "$seed" ]; then
+    echo "$id: NOT RUN, test $test is not in the test list"
+    return
+  fi
+  if ! make -s -C "$copy/dv" "$copy/sim/RVWMO/Vtb" BUILD_DIR="$copy/sim" JOBS=2 > "$copy/build.log" 2>&1; then
+    echo "$id: NOT RUN, the mutant does not build"
+    return
+  fi
+  # shellcheck disable=SC2086
+  if timeout 600 "$copy/sim/RVWMO/Vtb" +TEST="$test" +SEED="$seed" $plusargs > "$copy/run.log" 2>&1 &&
+     grep -q "^PASS $test" "$copy/run.log"; then
+    echo "$id: SURVIVED $test ($file:$at)"
+  else
+    echo "$id: killed by $test ($file:$at)"
+  fi
+  rm -rf "$copy/sim"
+}
+export -f run_one
+
 run() {
-  local out=$1 killed=0 survived=0 broken=0
+  local out=$1 results
   mkdir -p "$out"
-  while IFS=$'\t' read -r id unit file line old new test; do
-    [[ "$id" == \#* || -z "$id" ]] && continue
-    grep -qx "$unit" "$ci_units" || continue
-    local copy=$out/$id
-    rm -rf "$copy"
-    mkdir -p "$copy"
-    cp -r rtl "$copy/"
-    local current
-    current=$(sed -n "${line}p" "$copy/$file" | sed 's/^ *//')
-    if [ "$current" != "$old" ]; then
-      echo "$id: line $file:$line no longer holds the drawn text"
-      broken=$((broken + 1))
-      continue
-    fi
-    local indent
-    indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^( *).*/\1/')
-    awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' \
-      "$file" > "$copy/$file"
-    if make -s -C dv run-one RTL_ROOT="$(realpath "$copy")" BUILD_DIR="$(realpath "$copy")/sim" \
-         TEST="$test" > "$copy/log" 2>&1; then
-      echo "$id ($unit $file:$line): SURVIVED"
-      survived=$((survived + 1))
-    elif grep -q 'BUILD FAILED' "$copy/log"; then
-      echo "$id ($unit $file:$line): does not build"
-      broken=$((broken + 1))
-    else
-      echo "$id ($unit $file:$line): killed by $test"
-      killed=$((killed + 1))
-    fi
-  done < "$table"
-  echo "mutants: $killed killed, $survived survived, $broken not run"
-  [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+  out=$(realpath "$out")
+  results=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do
+      if grep -qx "$unit" "$ci_units"; then
+        printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$out" "$id" "$file" "$line" "$old" "$new" "$test"
+      fi
+    done | xargs -0 -n 7 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _)
+  echo "$results" | sort -V
+  local killed survived not_run
+  killed=$(grep -c ': killed' <<<"$results" || true)
+  survived=$(grep -c ': SURVIVED' <<<"$results" || true)
+  not_run=$(grep -c ': NOT RUN' <<<"$results" || true)
+  echo "mutants: $killed killed, $survived survived, $not_run not run"
+  [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$killed" -gt 0 ]
 }
 
 case ${1:-} in
