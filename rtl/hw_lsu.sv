@@ -131,6 +131,8 @@ module hw_lsu
   logic         [LQ_DEPTH-1:0]   lq_owed;
   lq_barrier_t                   lq_barrier;
   ld_l2_t       [LD_PIPES-1:0]   ld_l2;
+  logic         [LD_PIPES-1:0]   fwd_l2_wait;
+  ld_park_t     [LD_PIPES-1:0]   ld_l3_park;
   ld_l4_t       [LD_PIPES-1:0]   ld_l4;
   fwd_req_t     [LD_PIPES-1:0]   fwd_req;
   fwd_result_t  [LD_PIPES-1:0]   fwd_result;
@@ -224,6 +226,8 @@ module hw_lsu
     .owed_o         (lq_owed),
     .barrier_o      (lq_barrier),
     .l2_i           (ld_l2),
+    .l2_wait_i      (fwd_l2_wait),
+    .l3_park_i      (ld_l3_park),
     .l4_i           (ld_l4),
     .sq_head_i      (sq_head),
     .sq_view_i      (sq_view),
@@ -295,6 +299,7 @@ module hw_lsu
     .sq_head_i    (sq_head),
     .sq_view_i    (sq_view),
     .csb_result_i (csb_result),
+    .l2_wait_o    (fwd_l2_wait),
     .result_o     (fwd_result)
   );
 
@@ -365,6 +370,7 @@ module hw_lsu
       .wb_o             (ld_wb_o[p]),
       .cancel_valid_o   (ld_cancel_valid_o[p]),
       .cancel_pdst_o    (ld_cancel_pdst_o[p]),
+      .l3_park_o        (ld_l3_park[p]),
       .l4_o             (ld_l4[p])
     );
   end

@@ -579,6 +579,12 @@ package hw_lsu_pkg;
     logic [1:0][3:0] replay_reason;  // wait reason of each pipe's park, WAIT_NONE when none
   } lsu_events_t;
 
+  // Load pipe L3: a pass that will park and search the SQ again on its replay
+  typedef struct packed {
+    logic    valid;
+    lq_ptr_t lq_ptr;
+  } ld_park_t;
+
   // ===========================================================================
   // Helper functions
   // ===========================================================================

@@ -34,6 +34,8 @@ module hw_lsu_lq
     output logic        [LQ_DEPTH-1:0] owed_o,
     output lq_barrier_t                barrier_o,
     input  ld_l2_t      [LD_PIPES-1:0] l2_i,
+    input  logic        [LD_PIPES-1:0] l2_wait_i,
+    input  ld_park_t    [LD_PIPES-1:0] l3_park_i,
     input  ld_l4_t      [LD_PIPES-1:0] l4_i,
 
     // Wake sources
@@ -277,9 +279,14 @@ module hw_lsu_lq
   entry_vec_t                inval_hit;
   entry_vec_t                load_vec;
   entry_vec_t                done_now;
+  entry_vec_t                park;
   entry_vec_t                rob_head;
   dw_addr_t   [LQ_DEPTH-1:0] entry_dw;
   logic                      head_at_rob;
+  logic                      late_lr;
+  logic                      late_load;
+  lq_idx_t                   late_idx;
+  entry_vec_t                fill_wb;
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
@@ -297,9 +304,29 @@ module hw_lsu_lq
     end
   end
 
+  // Passes in L3 and L4 that park for a replay and search the SQ again
+  always_comb begin
+    park = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (l3_park_i[p].valid) begin
+        park[l3_park_i[p].lq_ptr.idx] = 1'b1;
+      end
+      if (l4_i[p].valid && !l4_i[p].done && !l4_i[p].exc
+          && !(l4_i[p].wait_reason inside {WAIT_MISS, WAIT_HEAD})) begin
+        park[l4_i[p].lq_ptr.idx] = 1'b1;
+      end
+    end
+  end
+
   // Only the LQ head can be the operation at the ROB head
   assign head_at_rob = valid_q[head_q.idx] && (rob_id_q[head_q.idx] == rob_head_id_i);
   assign rob_head    = head_at_rob ? head_vec : '0;
+
+  // Results taken for the late port. An LR result of the ordering unit always
+  // belongs to the LQ head, and it never meets miss data in the same cycle.
+  assign late_lr   = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LR);
+  assign late_load = late_lr || (fill_wb != '0);
+  assign late_idx  = late_req_i.valid ? head_q.idx : fill_i.id;
 
   hw_lsu_lq_search #(
       .MemModel(MemModel)
@@ -324,6 +351,10 @@ module hw_lsu_lq
       .sq_head_i  (sq_head_i),
       .st_search_i(st_search_i),
       .l2_i       (l2_i),
+      .l2_wait_i  (l2_wait_i),
+      .park_i     (park),
+      .late_i     (late_load),
+      .late_idx_i (late_idx),
       .inv_valid_i(inv_valid_i),
       .inv_line_i (inv_line_i),
       .inval_hit_o(inval_hit),
@@ -383,7 +414,6 @@ module hw_lsu_lq
   // ===========================================================================
 
   entry_vec_t fill_hit;
-  entry_vec_t fill_wb;
   logic       late_valid_q;
   logic       active_q;
   wb_t        late_wb_q;
@@ -557,6 +587,10 @@ module hw_lsu_lq
   `HW_ASSERT_NEVER(a_fill_not_owed, fill_use && !owed_q[fill_idx])
   `HW_ASSERT_NEVER(a_late_collision, late_req_i.valid && fill_take)
   `HW_ASSERT_ONEHOT0(a_fill_wb_onehot, fill_wb)
+  `HW_ASSERT_NEVER(a_late_lr_with_fill, late_lr && (fill_wb != '0))
+  `HW_ASSERT(a_late_lr_at_head, late_lr |-> head_at_rob && searched_q[head_q.idx])
+  `HW_ASSERT(a_late_lr_waits, late_lr |-> !done_q[head_q.idx] && (wait_q[head_q.idx] == WAIT_HEAD))
+  `HW_ASSERT_NEVER(a_late_fill_unsearched, |(fill_wb & ~searched_q))
   `HW_ASSERT_KNOWN(a_late_known, late_wb_valid_o)
   `HW_ASSERT_KNOWN(a_fill_ready_known, fill_ready_o)
   `HW_ASSERT_NEVER(a_retire_width, retire_cnt_i > 3'(LD_RETIRE_W))

@@ -36,6 +36,14 @@ module hw_lsu_lq_search
     input logic                      inv_valid_i,
     input line_addr_t                inv_line_i,
 
+    // Loads that will search the SQ again
+    input logic [LD_PIPES-1:0] l2_wait_i,
+    input logic [LQ_DEPTH-1:0] park_i,
+
+    // Result taken for the late port
+    input logic    late_i,
+    input lq_idx_t late_idx_i,
+
     // Results
     output logic       [LQ_DEPTH-1:0] inval_hit_o,
     output lq_squash_t                squash_o
@@ -82,10 +90,11 @@ module hw_lsu_lq_search
     assign first_age = lq_age(st_search_i[q].lq_tail, head_i);
     assign store_age = sq_age(st_search_i[q].sq_ptr, sq_head_i);
 
-    // Loads that forwarded from this store or a younger one read the right data
+    // Loads that forwarded from this store or a younger one read the right data, and
+    // loads that park for a replay will find the address in their next search
     always_comb begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        entry_hit[i] = valid_i[i] && searched_i[i]
+        entry_hit[i] = valid_i[i] && searched_i[i] && !park_i[i]
                     && (age_i[i] >= first_age)
                     && (dw_i[i] == st_search_i[q].dw_addr)
                     && overlap(mask_i[i], st_search_i[q].mask) &&
@@ -93,11 +102,12 @@ module hw_lsu_lq_search
       end
     end
 
-    // Loads in L2 sampled the SQ before this address was written
+    // Loads in L2 sampled the SQ before this address was written. Those that will
+    // wait anyway are left to their next search.
     always_comb begin
       pipe_hit = '0;
       for (int p = 0; p < LD_PIPES; p++) begin
-        if (l2_i[p].valid && l2_i[p].translated && (lq_age(
+        if (l2_i[p].valid && l2_i[p].translated && !l2_wait_i[p] && (lq_age(
                 l2_i[p].lq_ptr, head_i
             ) >= first_age) && (l2_dw[p] == st_search_i[q].dw_addr) && overlap(
                 l2_i[p].mask, st_search_i[q].mask
@@ -129,13 +139,19 @@ module hw_lsu_lq_search
     // The oldest written-back load of the line is squashed at once
     assign inval_squash = inval_hit_o & done_i & load_i;
 
+    logic unused_late;
+    assign unused_late = ^{late_i, late_idx_i};
+
     `HW_ASSERT_NEVER(a_mark_tso, mark_i != '0)
 
   end else begin : g_wmo
-    // A marked load is squashed when an older load to its doubleword executes.
-    // Only the page offset is compared, to save two full address CAMs. A false
-    // match squashes a marked load without need, which is rare and safe.
+    // A marked load is squashed when an older load that overlaps its bytes
+    // executes in L2 or writes a result on the late port. Only the page offset
+    // is compared, to save three full address CAMs. A false match squashes a
+    // marked load without need, which is rare and safe.
     entry_vec_t [LD_PIPES-1:0] exec_hit;
+    entry_vec_t                late_hit;
+    lq_age_t                   late_age;
 
     for (genvar p = 0; p < LD_PIPES; p++) begin : g_exec
       lq_age_t exec_age;
@@ -153,13 +169,28 @@ module hw_lsu_lq_search
       end
     end
 
+    // Miss data or an LR result, read from the entry of the late load
+    assign late_age = age_i[late_idx_i];
+
     always_comb begin
-      inval_squash = '0;
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        late_hit[i] = late_i && valid_i[i] && mark_i[i] && done_i[i] && load_i[i]
+                   && (age_i[i] > late_age)
+                   && (dw_i[i][DW_IN_PAGE_W-1:0] == dw_i[late_idx_i][DW_IN_PAGE_W-1:0])
+                   && overlap(mask_i[i], mask_i[late_idx_i]);
+      end
+    end
+
+    always_comb begin
+      inval_squash = late_hit;
       for (int p = 0; p < LD_PIPES; p++) begin
         inval_squash |= exec_hit[p];
       end
       inval_squash &= ~leave_i;
     end
+
+    `HW_ASSERT_NEVER(a_late_dead, late_i && !valid_i[late_idx_i])
+    `HW_ASSERT_NEVER(a_late_unsearched, late_i && !searched_i[late_idx_i])
   end
 
   // ===========================================================================
@@ -236,5 +267,12 @@ module hw_lsu_lq_search
   `HW_ASSERT_NEVER(a_squash_dead, |(candidate & ~valid_i))
   `HW_ASSERT_NEVER(a_squash_rob_head, |(inval_squash & rob_head_i))
   `HW_ASSERT(a_squash_kind, squash_o.valid || !squash_o.violation)
+  `HW_ASSERT_NEVER(a_violation_parked, |(any_violation & park_i))
+
+  // A pass in L2 is not yet recorded as searched, so only its pipe compare
+  // needs the wait mask
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_l2
+    `HW_ASSERT_NEVER(a_l2_searched, l2_i[p].valid && searched_i[l2_i[p].lq_ptr.idx])
+  end
 
 endmodule

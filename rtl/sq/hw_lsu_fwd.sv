@@ -15,6 +15,7 @@ module hw_lsu_fwd
     input  sq_ptr_t                    sq_head_i,
     input  sq_view_t    [SQ_DEPTH-1:0] sq_view_i,
     input  csb_result_t [LD_PIPES-1:0] csb_result_i,
+    output logic        [LD_PIPES-1:0] l2_wait_o,
     output fwd_result_t [LD_PIPES-1:0] result_o
 );
 
@@ -28,6 +29,7 @@ module hw_lsu_fwd
         .sq_head_i   (sq_head_i),
         .sq_view_i   (sq_view_i),
         .csb_result_i(csb_result_i[p]),
+        .l2_wait_o   (l2_wait_o[p]),
         .result_o    (result_o[p])
     );
 

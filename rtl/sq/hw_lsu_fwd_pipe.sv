@@ -20,7 +20,8 @@ module hw_lsu_fwd_pipe
     input sq_view_t    [SQ_DEPTH-1:0] sq_view_i,
     input csb_result_t                csb_result_i,
 
-    // L3 outcome
+    // L2 wait decision and L3 outcome
+    output logic        l2_wait_o,
     output fwd_result_t result_o
 );
 
@@ -187,6 +188,9 @@ module hw_lsu_fwd_pipe
 
   assign addr_wait = (mode_i == PRED_CONSERVATIVE) && unknown_q;
 
+  // These waits outrank every SQ and CSB result in L3
+  assign l2_wait_o = l2_search && (dep_wait || addr_wait || split_q);
+
   // ===========================================================================
   // L3 registers
   // ===========================================================================
@@ -339,6 +343,7 @@ module hw_lsu_fwd_pipe
   `HW_ASSERT_NEVER(a_sel_without_hit, (sel_q != '0) && !sq_hit_q)
   `HW_ASSERT(a_hit_has_sel, sq_hit_q |-> (sel_q != '0))
   `HW_ASSERT_NEVER(a_wait_modes, dep_wait_q && addr_wait_q)
+  `HW_ASSERT(a_l2_wait_kept, l2_wait_o |=> (result_o.kind == FWD_WAIT))
   `HW_ASSERT_KNOWN(a_result_known, {result_o.kind, result_o.wait_reason})
 
 endmodule
