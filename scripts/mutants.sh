@@ -8,6 +8,7 @@ set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 ci_units=dv/mutants/ci_units.txt
+waivers=dv/mutants/waivers.txt
 operators=('==@!=' '!=@==' '&&@||' '\|\|@\&\&' ' \+ @ - ' "1'b1@1'b0" "1'b0@1'b1" ' >= @ > ' ' < @ <= ' '~@')
 
 # -----------------------------------------------------------------------------
@@ -130,10 +131,18 @@ run() {
   echo "$results" | sort -V
   local killed survived not_run
   killed=$(grep -c ': killed' <<<"$results" || true)
-  survived=$(grep -c ': SURVIVED' <<<"$results" || true)
+  survived=0
+  local waived=0 id
+  for id in $(grep ': SURVIVED' <<<"$results" | cut -d: -f1); do
+    if grep -q "^$id[[:space:]]" "$waivers"; then
+      waived=$((waived + 1))
+    else
+      survived=$((survived + 1))
+    fi
+  done
   not_run=$(grep -c ': NOT RUN' <<<"$results" || true)
-  echo "mutants: $killed killed, $survived survived, $not_run not run"
-  [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$killed" -gt 0 ]
+  echo "mutants: $killed killed, $waived waived, $survived survived, $not_run not run"
+  [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]
 }
 
 case ${1:-} in

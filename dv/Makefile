@@ -1,0 +1,45 @@
+# =============================================================================
+# Makefile : Headway-LSU top-level testbench build and regression
+# =============================================================================
+
+ROOT      := $(abspath ..)
+BUILD_DIR ?= $(ROOT)/build/dv
+BUILDS    := RVWMO RVTSO
+VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
+
+MM_RVWMO  := 1'b0
+MM_RVTSO  := 1'b1
+
+RTL_LIST  := $(ROOT)/rtl/hw_lsu.f
+RTL_FILES := $(addprefix $(ROOT)/,$(shell grep -v '^+' $(RTL_LIST)))
+RTL_WAIVE := $(wildcard $(ROOT)/rtl/*.vlt)
+
+TB_FILES  := tb/tb_pkg.sv tests/tb_test_pkg.sv tb/tb_sys_if.sv tb/tb_protocol_checker.sv \
+             tb/tb_top.sv
+TB_DEPS   := $(TB_FILES) $(wildcard tb/*.svh tests/*.svh)
+
+# Random initial values are used only where a test asks for them. The
+# generated C++ is large, so it is compiled without optimization to keep the
+# build short.
+VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
+             --x-assign unique -j $(JOBS) --top-module tb_top -o Vtb \
+             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: build test clean
+
+build: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb)
+
+$(BUILD_DIR)/%/Vtb: $(TB_DEPS) $(RTL_FILES) $(RTL_LIST) Makefile
+	@mkdir -p $(BUILD_DIR)/$*
+	@echo "verilator $*"
+	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(RTL_WAIVE) -f rtl/hw_lsu.f -Idv/tb -Idv/tests \
+	  $(addprefix dv/,$(TB_FILES)) -GMemModel="$(MM_$*)" -Mdir $(BUILD_DIR)/$* \
+	  > $(BUILD_DIR)/$*/build.log 2>&1 || { tail -40 $(BUILD_DIR)/$*/build.log; exit 1; }
+
+test:
+	@$(MAKE) --no-print-directory -j 2 build
+	@./run_tests.sh $(BUILD_DIR) tests/test_list.txt tests/known_issues.txt $(BUILDS)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : run every listed test on every build and count results
+# =============================================================================
+set -uo pipefail
+
+build_dir=$1
+test_list=$2
+known_list=$3
+shift 3
+builds=("$@")
+jobs=${JOBS:-$(nproc)}
+timeout_s=${TEST_TIMEOUT:-600}
+logs=$build_dir/logs
+mkdir -p "$logs"
+
+# One simulation, its verdict taken from the PASS line of its log
+run_one() {
+  local build=$1 name=$2 seed=$3
+  shift 3
+  local log=$logs/${name}.${build}.log
+  local start=$SECONDS
+  timeout "$timeout_s" "$build_dir/$build/Vtb" +TEST="$name" +SEED="$seed" "$@" > "$log" 2>&1
+  local rc=$?
+  local verdict=FAIL
+  if [ $rc -eq 0 ] && grep -q "^PASS $name $build" "$log"; then
+    verdict=PASS
+  fi
+  printf '%s %s %s %ds\n' "$verdict" "$name" "$build" $((SECONDS - start)) > "$log.result"
+  return 0
+}
+export -f run_one
+export build_dir logs timeout_s
+
+jobs_file=$logs/jobs
+: > "$jobs_file"
+for build in "${builds[@]}"; do
+  grep -v '^[[:space:]]*$' "$test_list" | while read -r name seed extra; do
+    rm -f "$logs/$name.$build.log.result"
+    echo "$build $name $seed${extra:+ $extra}" >> "$jobs_file"
+  done
+done
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$jobs_file"
+
+passed=0
+failed=0
+known=0
+while read -r build name seed extra; do
+  result_file=$logs/$name.$build.log.result
+  if [ -f "$result_file" ]; then
+    read -r verdict _ _ seconds < "$result_file"
+  else
+    verdict=FAIL
+    seconds=-
+  fi
+  grep -E "^(target|distinct-line|write-miss)" "$logs/$name.$build.log" 2>/dev/null | sed 's/^/      /'
+  reason=$(awk -v t="$name" -v b="$build" '$1 == t || $1 == t ":" b { $1 = ""; sub(/^ /, ""); print; exit }' "$known_list")
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    [ -n "$reason" ] && verdict="PASS (listed as known issue)"
+  elif [ -n "$reason" ]; then
+    known=$((known + 1))
+    verdict="KNOWN"
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-6s %-22s %-6s %5s  %s\n' "$verdict" "$name" "$build" "$seconds" "$reason"
+done < "$jobs_file"
+
+echo "known failures: $known"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

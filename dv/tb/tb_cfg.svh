@@ -1,0 +1,124 @@
+// =============================================================================
+// tb_cfg.svh : knobs of the behavioral models
+// =============================================================================
+
+class tb_cfg;
+
+  // Percentages are per decision, per-mille knobs are per cycle
+  mem_model_e  mem_model          = MM_RVWMO;
+
+  // ---------------------------------------------------------------------------
+  // Rename and dispatch
+  // ---------------------------------------------------------------------------
+  int unsigned disp_slot_pct      = 70;
+  int unsigned gap_max            = 2;
+  int unsigned mispredict_pct     = 0;
+  int unsigned wrong_path_max     = 8;
+  bit          present_in_flush   = 1;
+  int unsigned rob_capacity       = 192;
+
+  // ---------------------------------------------------------------------------
+  // Scheduler
+  // ---------------------------------------------------------------------------
+  int unsigned issue_delay_max    = 6;
+  int unsigned data_delay_max     = 10;
+  int unsigned oldest_first_pct   = 50;
+  int unsigned issue_idle_pct     = 10;
+
+  // ---------------------------------------------------------------------------
+  // ROB
+  // ---------------------------------------------------------------------------
+  int unsigned retire_stall_pct   = 10;
+  int unsigned nuke_permille      = 0;
+  int unsigned head_nuke_pct      = 0;
+  int unsigned replay_delay_max   = 3;
+  int unsigned branch_delay_max   = 20;
+
+  // ---------------------------------------------------------------------------
+  // DTLB
+  // ---------------------------------------------------------------------------
+  int unsigned tlb_capacity       = 8;
+  int unsigned walk_min           = 3;
+  int unsigned walk_max           = 20;
+  int unsigned tlb_evict_permille = 0;
+  bit          tlb_prewarm        = 0;
+
+  // ---------------------------------------------------------------------------
+  // L1D
+  // ---------------------------------------------------------------------------
+  int unsigned mshr_count         = 4;
+  int unsigned ld_miss_pct        = 10;
+  int unsigned fill_min           = 4;
+  int unsigned fill_max           = 30;
+  int unsigned fill_idle_pct      = 20;
+  int unsigned fill_long_pct      = 0;
+  int unsigned fill_long_min      = 100;
+  int unsigned fill_long_max      = 400;
+  int unsigned wr_stall_pct       = 10;
+  int unsigned wr_min             = 1;
+  int unsigned wr_max             = 3;
+  int unsigned line_fetch         = 12;
+  int unsigned wr_queue_depth     = 2;
+  int unsigned pf_drop_pct        = 0;
+  int unsigned inv_permille       = 0;
+  int unsigned amo_stall_pct      = 20;
+  int unsigned amo_min            = 1;
+  int unsigned amo_max            = 4;
+  int unsigned sc_fail_pct        = 0;
+  bit          l1d_prewarm        = 0;
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  int unsigned hang_cycles        = 4000;
+
+  // Every model ready every cycle, for throughput targets
+  function void set_ideal();
+    disp_slot_pct    = 100;
+    gap_max          = 0;
+    mispredict_pct   = 0;
+    issue_delay_max  = 0;
+    data_delay_max   = 0;
+    oldest_first_pct = 100;
+    issue_idle_pct   = 0;
+    retire_stall_pct = 0;
+    nuke_permille    = 0;
+    tlb_capacity     = TLB_SLOTS;
+    tlb_prewarm      = 1;
+    ld_miss_pct      = 0;
+    fill_idle_pct    = 0;
+    wr_stall_pct     = 0;
+    wr_min           = 1;
+    wr_max           = 1;
+    inv_permille     = 0;
+    l1d_prewarm      = 1;
+  endfunction
+
+  // Back-pressure and random events on every channel
+  function void set_stress();
+    disp_slot_pct      = 60;
+    gap_max            = 3;
+    mispredict_pct     = 4;
+    issue_delay_max    = 12;
+    data_delay_max     = 20;
+    oldest_first_pct   = 30;
+    issue_idle_pct     = 20;
+    retire_stall_pct   = 25;
+    nuke_permille      = 3;
+    tlb_capacity       = 4;
+    walk_min           = 2;
+    walk_max           = 25;
+    tlb_evict_permille = 5;
+    mshr_count         = 2;
+    ld_miss_pct        = 25;
+    fill_min           = 2;
+    fill_max           = 40;
+    fill_idle_pct      = 40;
+    wr_stall_pct       = 30;
+    wr_max             = 6;
+    pf_drop_pct        = 30;
+    inv_permille       = 20;
+    amo_stall_pct      = 40;
+  endfunction
+
+endclass

@@ -1,0 +1,424 @@
+// =============================================================================
+// tb_l1d.svh : ID-tagged non-blocking L1D model holding the memory
+// =============================================================================
+
+class tb_l1d;
+
+  typedef struct {
+    lq_idx_t id;
+    paddr_t  pa;
+    longint  ready;
+  } fill_t;
+
+  typedef struct {
+    csb_idx_t                id;
+    line_addr_t              line;
+    logic [LINE_BYTES*8-1:0] data;
+    logic [LINE_BYTES-1:0]   mask;
+    longint                  ready;
+    int unsigned             generation;
+  } write_t;
+
+  typedef struct {
+    longint     cycle;
+    paddr_t     pa;
+    logic [7:0] old;
+  } undo_t;
+
+  tb_cfg        cfg;
+  tb_random     rng;
+  tb_env        env;
+  tb_memory     mem;
+
+  // Cache state
+  bit           present           [line_addr_t];
+  longint       fetching          [line_addr_t];
+  line_addr_t   hot_lines         [          $];
+  int unsigned  mshr_busy;
+
+  // Load channel, one request per pipe in L1 and its response in L3
+  logic         req_valid         [   LD_PIPES];
+  l1d_ld_req_t  req               [   LD_PIPES];
+  longint       req_cycle         [   LD_PIPES];
+  logic         rsp_valid         [   LD_PIPES];
+  l1d_ld_rsp_t  rsp               [   LD_PIPES];
+
+  // Miss data owed to the LSU
+  fill_t        fills             [          $];
+  bit           owed              [   lq_idx_t];
+  logic         fill_valid;
+  fill_t        fill_cur;
+  xdata_t       fill_data;
+
+  // Writes in acceptance order, with the bytes they replaced
+  write_t       writes            [          $];
+  undo_t        undo              [          $];
+  logic         wr_ready;
+  logic         done_valid;
+  csb_idx_t     done_id;
+  line_addr_t   done_line;
+
+  // Atomics, and an invalidation seen while an SC waits for ready
+  bit           amo_busy;
+  bit           sc_doomed;
+  bit           amo_waiting;
+  longint       amo_due;
+  l1d_amo_rsp_t amo_rsp;
+  logic         amo_ready;
+  logic         amo_rsp_valid;
+
+  logic         free_pulse;
+  logic         inv_valid;
+  line_addr_t   inv_line;
+  logic         idle;
+  bit           online;
+
+  // Statistics
+  int unsigned  hits;
+  int unsigned  misses;
+  int unsigned  misses_near_flush;
+  longint       last_flush_cycle;
+  int unsigned  refusals;
+  int unsigned  fills_sent;
+  int unsigned  writes_done;
+  int unsigned  write_misses;
+  int unsigned  prefetches;
+  int unsigned  prefetch_fetches;
+  int unsigned  invalidations;
+  int unsigned  atomics;
+  int unsigned  stale_fills;
+  int unsigned  miss_allocs       [   lq_idx_t];
+  line_addr_t   inv_requests      [          $];
+
+  function new(tb_cfg cfg, tb_random rng, tb_env env);
+    this.cfg = cfg;
+    this.rng = rng;
+    this.env = env;
+    mem      = new();
+    for (int p = 0; p < LD_PIPES; p++) begin
+      req_valid[p] = 1'b0;
+      rsp_valid[p] = 1'b0;
+      req[p]       = '0;
+      rsp[p]       = '0;
+    end
+    mshr_busy        = 0;
+    fill_valid       = 1'b0;
+    wr_ready         = 1'b0;
+    done_valid       = 1'b0;
+    amo_busy         = 1'b0;
+    sc_doomed        = 1'b0;
+    amo_waiting      = 1'b0;
+    amo_ready        = 1'b0;
+    amo_rsp_valid    = 1'b0;
+    free_pulse       = 1'b0;
+    inv_valid        = 1'b0;
+    idle             = 1'b1;
+    online           = 1'b0;
+    last_flush_cycle = -10;
+  endfunction
+
+  function int unsigned writes_pending();
+    return writes.size();
+  endfunction
+
+  function void prewarm(line_addr_t line);
+    present[line] = 1'b1;
+  endfunction
+
+  function void add_hot_line(line_addr_t line);
+    hot_lines.push_back(line);
+  endfunction
+
+  // Memory once every accepted write is performed
+  function tb_memory eventual_image();
+    tb_memory image;
+    image = new();
+    image.copy_from(mem);
+    foreach (writes[i]) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (writes[i].mask[b]) image.write_byte({writes[i].line, 6'(b)}, writes[i].data[8*b+:8]);
+      end
+    end
+    return image;
+  endfunction
+
+  // Doubleword as it was before any write performed in or after the cycle
+  function xdata_t read_as_of(paddr_t pa, longint cycle);
+    xdata_t value;
+    value = mem.read_dword(pa);
+    for (int i = undo.size() - 1; i >= 0; i--) begin
+      if (undo[i].cycle >= cycle && undo[i].pa[PA_W-1:3] == pa[PA_W-1:3]) begin
+        value[8*undo[i].pa[2:0]+:8] = undo[i].old;
+      end
+    end
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Requests of the current cycle
+  // ===========================================================================
+
+  function void start_fetch(line_addr_t line);
+    fetching[line] = tb_cycle + longint'(cfg.line_fetch);
+    mshr_busy++;
+  endfunction
+
+  function void load_tag(int p, l1d_ld_tag_t tag);
+    paddr_t     pa;
+    line_addr_t line;
+    if (!req_valid[p]) begin
+      tb_error($sformatf("L1D tag on pipe %0d with no request in the cycle before", p));
+      return;
+    end
+    if (tag.kill) return;
+    pa           = {tag.ptag, req[p].offset};
+    line         = pa[PA_W-1:LINE_OFS_W];
+    rsp_valid[p] = 1'b1;
+    rsp[p]       = '0;
+    if (mshr_busy >= cfg.mshr_count) begin
+      rsp[p].status = L1D_REFUSED;
+      refusals++;
+    end else if (present.exists(line) && !rng.chance(cfg.ld_miss_pct)) begin
+      rsp[p].status = L1D_HIT;
+      rsp[p].data   = read_as_of(pa, req_cycle[p]);
+      hits++;
+    end else begin
+      longint latency;
+      rsp[p].status = L1D_MISS;
+      latency = longint'(rng.range(cfg.fill_min, cfg.fill_max));
+      if (rng.chance(cfg.fill_long_pct))
+        latency = longint'(rng.range(cfg.fill_long_min, cfg.fill_long_max));
+      if (latency < 2) latency = 2;
+      fills.push_back('{id: req[p].id, pa: pa, ready: tb_cycle + 1 + latency});
+      owed[req[p].id] = 1'b1;
+      if (tb_cycle - last_flush_cycle <= 2) misses_near_flush++;
+      miss_allocs[req[p].id] = env.disp.lq_allocs[req[p].id];
+      mshr_busy++;
+      misses++;
+    end
+  endfunction
+
+  function void check_online(tb_sample_t s);
+    if (online) return;
+    if (|s.l1d_ld_req_valid || s.l1d_wr_valid || s.l1d_amo_valid || |s.l1d_pf_valid) begin
+      tb_error("L1D request after reset before the L1D idle input was seen high");
+    end
+  endfunction
+
+  function void observe(tb_sample_t s, tb_drive_t d, logic rst_n);
+    free_pulse = 1'b0;
+    for (int p = 0; p < LD_PIPES; p++) rsp_valid[p] = 1'b0;
+
+    if (!rst_n) begin
+      online      = 1'b0;
+      sc_doomed   = 1'b0;
+      amo_waiting = 1'b0;
+      for (int p = 0; p < LD_PIPES; p++) req_valid[p] = 1'b0;
+      return;
+    end
+    if (d.l1d_idle) online = 1'b1;
+    if (d.flush_valid) last_flush_cycle = tb_cycle;
+    check_online(s);
+
+    // Fill transfer
+    if (fill_valid && s.l1d_fill_ready) begin
+      owed.delete(fill_cur.id);
+      if (env.disp.lq_allocs[fill_cur.id] - miss_allocs[fill_cur.id] >= 2) stale_fills++;
+      present[fill_cur.pa[PA_W-1:LINE_OFS_W]] = 1'b1;
+      mshr_busy--;
+      free_pulse = 1'b1;
+      fill_valid = 1'b0;
+      fills_sent++;
+    end
+
+    // Load tag and request stages
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (s.l1d_ld_tag_valid[p]) load_tag(p, s.l1d_ld_tag[p]);
+      req_valid[p] = s.l1d_ld_req_valid[p];
+      req[p]       = s.l1d_ld_req[p];
+      req_cycle[p] = tb_cycle;
+      if (req_valid[p] && owed.exists(req[p].id)) begin
+        tb_error($sformatf(
+                 "L1D request on pipe %0d with ID %0d while its miss data is owed", p, req[p].id));
+      end
+    end
+
+    // Write accepted
+    if (s.l1d_wr_valid && wr_ready) begin
+      if (s.l1d_wr.mask == '0) tb_error("L1D write with an empty byte mask");
+      writes.push_back(
+          '{id: s.l1d_wr.id, line: s.l1d_wr.line, data: s.l1d_wr.data, mask: s.l1d_wr.mask,
+          ready: tb_cycle + longint'(rng.range(cfg.wr_min, cfg.wr_max)), generation: env.resets});
+    end
+
+    // Atomic accepted, failing an SC whose line was invalidated while it waited
+    if (s.l1d_amo_valid && s.l1d_amo.kind == ATOM_SC && d.l1d_inv_valid &&
+        d.l1d_inv_line == s.l1d_amo.paddr[PA_W-1:LINE_OFS_W]) begin
+      sc_doomed = 1'b1;
+    end
+    if (s.l1d_amo_valid && amo_ready) begin
+      atomic(s.l1d_amo);
+      sc_doomed = 1'b0;
+    end
+    amo_waiting = s.l1d_amo_valid && !amo_ready;
+
+    // Write permission prefetch
+    for (int k = 0; k < ST_PIPES; k++) begin
+      line_addr_t line;
+      line = s.l1d_pf_line[k];
+      if (!s.l1d_pf_valid[k]) continue;
+      prefetches++;
+      if (present.exists(line) || fetching.exists(line) || rng.chance(cfg.pf_drop_pct)) continue;
+      if (mshr_busy < cfg.mshr_count) begin
+        start_fetch(line);
+        prefetch_fetches++;
+      end
+    end
+  endfunction
+
+  function void atomic(l1d_amo_req_t a);
+    xdata_t      old;
+    xdata_t      value;
+    int unsigned size;
+    atomics++;
+    if (amo_busy) tb_error("L1D atomic request while another is outstanding");
+    if (writes.size() != 0) begin
+      tb_error($sformatf("L1D atomic request with %0d writes not done", writes.size()));
+    end
+    env.atomic_sent(a);
+    size         = tb_bytes(a.size);
+    old          = mem.read_dword(a.paddr);
+    amo_rsp      = '0;
+    amo_rsp.data = old;
+    case (a.kind)
+      ATOM_LR: ;
+      ATOM_SC: begin
+        amo_rsp.sc_fail = sc_doomed || rng.chance(cfg.sc_fail_pct);
+        if (!amo_rsp.sc_fail) mem.write_value(a.paddr, a.data, size);
+      end
+      default: begin
+        value = env.ref_model.amo_result(a.amo, mem.read_value(a.paddr, size), a.data, a.size);
+        mem.write_value(a.paddr, value, size);
+      end
+    endcase
+    amo_busy = 1'b1;
+    amo_due  = tb_cycle + longint'(rng.range(cfg.amo_min, cfg.amo_max));
+  endfunction
+
+  // ===========================================================================
+  // Next cycle
+  // ===========================================================================
+
+  // Writes accepted before the last reset carry stores the reference model
+  // no longer tracks, so only their effect on memory is kept
+  function void perform(write_t w, longint cycle);
+    if (w.generation == env.resets) env.ref_model.check_write(w.line, w.mask, w.data, mem);
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      paddr_t pa;
+      if (!w.mask[b]) continue;
+      pa = {w.line, 6'(b)};
+      undo.push_back('{cycle: cycle, pa: pa, old: mem.read_byte(pa)});
+      mem.write_byte(pa, w.data[8*b+:8]);
+    end
+  endfunction
+
+  function void decide();
+    line_addr_t fetched[$];
+
+    // Line fetches
+    foreach (fetching[line]) if (fetching[line] <= tb_cycle) fetched.push_back(line);
+    foreach (fetched[i]) begin
+      present[fetched[i]] = 1'b1;
+      fetching.delete(fetched[i]);
+      mshr_busy--;
+      free_pulse = 1'b1;
+    end
+
+    // Head write, performed in the cycle of its done response
+    done_valid = 1'b0;
+    if (writes.size() > 0) begin
+      line_addr_t line;
+      line = writes[0].line;
+      if (!present.exists(line)) begin
+        if (!fetching.exists(line) && mshr_busy < cfg.mshr_count) begin
+          start_fetch(line);
+          write_misses++;
+        end
+      end else if (writes[0].ready <= tb_cycle + 1) begin
+        write_t w;
+        w          = writes.pop_front();
+        done_valid = 1'b1;
+        done_id    = w.id;
+        done_line  = w.line;
+        perform(w, tb_cycle + 1);
+        writes_done++;
+      end
+    end
+    while (undo.size() > 0 && undo[0].cycle < tb_cycle - 8) void'(undo.pop_front());
+    wr_ready = writes.size() < cfg.wr_queue_depth && !rng.chance(cfg.wr_stall_pct) &&
+        !(writes.size() > 0 && !present.exists(writes[0].line));
+
+    // Miss data, held until taken
+    if (!fill_valid && !rng.chance(cfg.fill_idle_pct)) begin
+      int ready_fills[$];
+      foreach (fills[i]) if (fills[i].ready <= tb_cycle + 1) ready_fills.push_back(i);
+      if (ready_fills.size() > 0) begin
+        int pick;
+        pick       = ready_fills[rng.range(0, ready_fills.size()-1)];
+        fill_cur   = fills[pick];
+        fill_data  = mem.read_dword(fill_cur.pa);
+        fill_valid = 1'b1;
+        fills.delete(pick);
+      end
+    end
+
+    // Atomic response
+    amo_rsp_valid = 1'b0;
+    if (amo_busy && amo_due <= tb_cycle + 1) begin
+      amo_rsp_valid = 1'b1;
+      amo_busy      = 1'b0;
+    end
+    amo_ready = !rng.chance(cfg.amo_stall_pct);
+
+    // Invalidation or eviction, never of a line with a write not yet done
+    inv_valid = 1'b0;
+    if (inv_requests.size() > 0) begin
+      inv_valid = 1'b1;
+      inv_line  = inv_requests.pop_front();
+    end else if (hot_lines.size() > 0 && rng.chance_permille(cfg.inv_permille)) begin
+      inv_line  = hot_lines[rng.range(0, hot_lines.size()-1)];
+      inv_valid = present.exists(inv_line);
+    end
+    if (inv_valid) begin
+      foreach (writes[i]) if (writes[i].line == inv_line) inv_valid = 1'b0;
+      if (done_valid && done_line == inv_line) inv_valid = 1'b0;
+    end
+    if (inv_valid) begin
+      present.delete(inv_line);
+      invalidations++;
+    end
+
+    idle = fills.size() == 0 && !fill_valid && owed.size() == 0 && writes.size() == 0 && !amo_busy;
+  endfunction
+
+  function void drive(inout tb_drive_t d);
+    for (int p = 0; p < LD_PIPES; p++) begin
+      d.l1d_ld_rsp_valid[p] = rsp_valid[p];
+      d.l1d_ld_rsp[p]       = rsp_valid[p] ? rsp[p] : '0;
+    end
+    d.l1d_mshr_free     = free_pulse;
+    d.l1d_idle          = idle;
+    d.l1d_fill_valid    = fill_valid;
+    d.l1d_fill.id       = fill_valid ? fill_cur.id : '0;
+    d.l1d_fill.data     = fill_valid ? fill_data : '0;
+    d.l1d_wr_ready      = wr_ready;
+    d.l1d_wr_done_valid = done_valid;
+    d.l1d_wr_done_id    = done_valid ? done_id : '0;
+    d.l1d_amo_ready     = amo_ready;
+    d.l1d_amo_rsp_valid = amo_rsp_valid;
+    d.l1d_amo_rsp       = amo_rsp_valid ? amo_rsp : '0;
+    d.l1d_inv_valid     = inv_valid;
+    d.l1d_inv_line      = inv_valid ? inv_line : '0;
+  endfunction
+
+endclass

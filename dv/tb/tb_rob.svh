@@ -1,0 +1,504 @@
+// =============================================================================
+// tb_rob.svh : ROB model with completion, retirement, flush and traps
+// =============================================================================
+
+class tb_rob;
+
+  typedef enum int {
+    FLUSH_NONE,
+    FLUSH_TRAP,
+    FLUSH_REPLAY,
+    FLUSH_BRANCH,
+    FLUSH_NUKE
+  } flush_kind_e;
+
+  tb_cfg               cfg;
+  tb_random            rng;
+  tb_ref_model         ref_model;
+  tb_page_table        pt;
+  tb_dispatch          disp;
+  tb_scheduler         sched;
+  tb_dtlb              dtlb;
+  tb_l1d               l1d;
+
+  tb_rob_entry_t       q                 [$];
+  rob_id_t             head_id;
+
+  // Decisions shown in the next cycle
+  logic                flush_next;
+  rob_id_t             flush_next_id;
+  flush_kind_e         flush_next_kind;
+  flush_kind_e         flush_cur_kind;
+  int unsigned         retire_next;
+  logic          [2:0] ld_retire_next;
+  logic          [1:0] st_retire_next;
+  int unsigned         retire_cur;
+  bit                  heads_known;
+  lq_ptr_t             exp_lq_head;
+  sq_ptr_t             exp_sq_head;
+
+  // Statistics
+  longint              last_retire_cycle;
+  longint              retired_loads;
+  longint              retired_stores;
+  longint              retired_ops;
+  longint              wrapped_ids;
+  int unsigned         flush_count       [5];
+  int unsigned         replay_requests;
+  int unsigned         traps;
+  int unsigned         writebacks;
+  int unsigned         store_completions;
+  exc_cause_e          trap_log          [$];
+  rob_id_t             written_back      [$];
+  rob_id_t             replay_log        [$];
+
+  function new(tb_cfg cfg, tb_random rng, tb_ref_model ref_model, tb_page_table pt);
+    this.cfg       = cfg;
+    this.rng       = rng;
+    this.ref_model = ref_model;
+    this.pt        = pt;
+    reset('0);
+  endfunction
+
+  function void reset(rob_id_t start_id);
+    q.delete();
+    head_id           = start_id;
+    flush_next        = 1'b0;
+    flush_next_id     = '0;
+    flush_next_kind   = FLUSH_NONE;
+    flush_cur_kind    = FLUSH_NONE;
+    retire_next       = 0;
+    ld_retire_next    = '0;
+    st_retire_next    = '0;
+    retire_cur        = 0;
+    heads_known       = 1'b0;
+    last_retire_cycle = tb_cycle;
+  endfunction
+
+  // ===========================================================================
+  // Queries
+  // ===========================================================================
+
+  function rob_id_t tail_id();
+    return head_id + rob_id_t'(q.size());
+  endfunction
+
+  function int unsigned free_slots();
+    return (q.size() >= cfg.rob_capacity) ? 0 : cfg.rob_capacity - q.size();
+  endfunction
+
+  function int find(rob_id_t id);
+    rob_id_t age;
+    age = id - head_id;
+    return (int'(age) < q.size()) ? int'(age) : -1;
+  endfunction
+
+  static function bit holds_lq(tb_rob_entry_t e);
+    return !e.phantom && e.op.op != OP_STORE;
+  endfunction
+
+  static function bit holds_sq(tb_rob_entry_t e);
+    return !e.phantom && (e.op.op == OP_STORE || e.op.op == OP_SC || e.op.op == OP_AMO);
+  endfunction
+
+  static function bit writes_back(tb_rob_entry_t e);
+    return !e.phantom && (e.op.op == OP_LOAD || e.op.op == OP_LR || e.op.op == OP_SC ||
+                          e.op.op == OP_AMO);
+  endfunction
+
+  function int find_prog(int prog_idx);
+    foreach (q[i]) if (!q[i].phantom && !q[i].wrong_path && q[i].prog_idx == prog_idx) return i;
+    return -1;
+  endfunction
+
+  function bit has_wrong_path();
+    foreach (q[i]) if (q[i].wrong_path) return 1;
+    return 0;
+  endfunction
+
+  function int unsigned lq_entries();
+    int unsigned count;
+    count = 0;
+    foreach (q[i]) if (holds_lq(q[i])) count++;
+    return count;
+  endfunction
+
+  function int unsigned live_ops();
+    int unsigned count;
+    count = 0;
+    foreach (q[i]) if (!q[i].phantom) count++;
+    return count;
+  endfunction
+
+  function string describe(int idx);
+    tb_rob_entry_t e;
+    string         path;
+    e    = q[idx];
+    path = e.wrong_path ? " wrong-path" : "";
+    return $sformatf(
+        "rob %0d prog %0d op %s va %h%s done %0b wb %0d",
+        e.rob_id,
+        e.prog_idx,
+        e.op.op.name(),
+        e.op.va,
+        path,
+        e.completed,
+        e.wb_count
+    );
+  endfunction
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+
+  function void push(tb_rob_entry_t e);
+    if (e.rob_id != tail_id()) begin
+      tb_error($sformatf("testbench: ROB allocation %0d out of order, tail %0d", e.rob_id, tail_id()
+               ));
+    end
+    if (e.rob_id == '0 && q.size() > 0) wrapped_ids++;
+    q.push_back(e);
+  endfunction
+
+  // ===========================================================================
+  // Events of the current cycle
+  // ===========================================================================
+
+  function void writeback(wb_t wb, string port);
+    int idx;
+    idx = find(wb.rob_id);
+    writebacks++;
+    if (idx < 0 || !writes_back(q[idx]) || q[idx].pdst != wb.pdst) begin
+      tb_error($sformatf(
+               "writeback on %s for rob %0d pdst %0d matches no live load", port, wb.rob_id, wb.pdst
+               ));
+      return;
+    end
+    q[idx].wb_count++;
+    if (q[idx].wb_count > 1) begin
+      tb_error($sformatf("second writeback on %s for %s", port, describe(idx)));
+    end
+    q[idx].wb_data   = wb.data;
+    q[idx].completed = 1'b1;
+    if (q[idx].op.op == OP_LOAD) written_back.push_back(wb.rob_id);
+  endfunction
+
+  function bit is_barrier(tb_rob_entry_t e);
+    if (e.phantom) return 0;
+    case (e.op.op)
+      OP_FENCE:   return e.op.fence_succ[1] || e.op.fence_tso;
+      OP_FENCE_I: return 1;
+      OP_LR, OP_SC, OP_AMO: return e.op.aq || cfg.mem_model == MM_RVTSO;
+      default:    return 0;
+    endcase
+  endfunction
+
+  // Loads that wrote back this cycle must not pass an older barrier that is
+  // still incomplete after this cycle's completions
+  function void check_barriers();
+    foreach (written_back[w]) begin
+      int idx;
+      idx = find(written_back[w]);
+      if (idx < 0) continue;
+      for (int i = 0; i < idx; i++) begin
+        if (is_barrier(q[i]) && !q[i].completed && !q[i].exc) begin
+          tb_error($sformatf(
+                   "%s wrote back ahead of the incomplete barrier %s", describe(idx), describe(i)));
+          break;
+        end
+      end
+    end
+    written_back.delete();
+  endfunction
+
+  function void store_complete(rob_id_t id);
+    int idx;
+    idx = find(id);
+    store_completions++;
+    if (idx < 0 || q[idx].phantom || q[idx].op.op != OP_STORE) begin
+      tb_error($sformatf("store completion for rob %0d matches no live store", id));
+      return;
+    end
+    q[idx].cmpl_count++;
+    if (q[idx].cmpl_count > 1) tb_error($sformatf("second completion for %s", describe(idx)));
+    q[idx].completed = 1'b1;
+  endfunction
+
+  function void head_complete(head_cmpl_t hc, rob_id_t shown_head);
+    int         idx;
+    exc_cause_e cause;
+    vaddr_t     tval;
+    bit         faults;
+    if (hc.rob_id != shown_head) begin
+      tb_error($sformatf("head completion for rob %0d while the head is %0d", hc.rob_id, shown_head
+               ));
+      return;
+    end
+    idx = find(hc.rob_id);
+    if (idx != 0 || q[0].phantom) begin
+      tb_error($sformatf("head completion for rob %0d matches no live operation", hc.rob_id));
+      return;
+    end
+    q[0].cmpl_count++;
+    if (q[0].cmpl_count > 1) tb_error($sformatf("second head completion for %s", describe(0)));
+
+    if (q[0].wrong_path) begin
+      q[0].exc = hc.exc;
+      return;
+    end
+    faults = ref_model.expected_fault(q[0].op, cause, tval);
+    if (hc.exc) begin
+      if (!faults) begin
+        tb_error($sformatf(
+                 "exception %0d tval %h reported for %s, which cannot fault",
+                 hc.cause,
+                 hc.tval,
+                 describe(
+                     0
+                 )
+                 ));
+      end else if (hc.cause != cause || hc.tval != tval) begin
+        tb_error($sformatf(
+                 "exception %0d tval %h reported for %s, expected %0d tval %h",
+                 hc.cause,
+                 hc.tval,
+                 describe(
+                     0
+                 ),
+                 cause,
+                 tval
+                 ));
+      end
+      q[0].exc   = 1'b1;
+      q[0].cause = hc.cause;
+      q[0].tval  = hc.tval;
+      return;
+    end
+    if (faults) begin
+      tb_error($sformatf("%s completed without its exception %0d", describe(0), cause));
+    end
+    if (q[0].op.op != OP_FENCE && q[0].op.op != OP_FENCE_I) begin
+      tb_error($sformatf("head completion without exception for %s", describe(0)));
+      return;
+    end
+    if (q[0].op.op == OP_FENCE_I || q[0].op.fence_pred[0]) begin
+      if (l1d.writes_pending() != 0) begin
+        tb_error($sformatf(
+                 "%s completed with %0d L1D writes not done", describe(0), l1d.writes_pending()));
+      end
+      void'(ref_model.compare_image(l1d.mem, $sformatf("at fence rob %0d", q[0].rob_id)));
+    end
+    q[0].completed = 1'b1;
+  endfunction
+
+  function void request_replay(rob_id_t id);
+    int idx;
+    replay_requests++;
+    replay_log.push_back(id);
+    idx = find(id);
+    if (idx < 0) return;
+    if (tb_trace) $display("TRACE %0d: replay request for %s", tb_cycle, describe(idx));
+    if (!holds_lq(q[idx]) || q[idx].op.op == OP_FENCE || q[idx].op.op == OP_FENCE_I) begin
+      tb_error($sformatf("replay request names %s, which is not a load", describe(idx)));
+      return;
+    end
+    if (!q[idx].replay_pending) begin
+      q[idx].replay_pending = 1'b1;
+      q[idx].replay_cycle   = tb_cycle + longint'(rng.range(1, cfg.replay_delay_max));
+    end
+  endfunction
+
+  function void apply_retire(logic [2:0] ld_count, logic [1:0] st_count);
+    int unsigned loads;
+    int unsigned stores;
+    loads  = 0;
+    stores = 0;
+    for (int unsigned i = 0; i < retire_cur; i++) begin
+      tb_rob_entry_t e;
+      e = q.pop_front();
+      head_id++;
+      if (holds_lq(e)) begin
+        if (heads_known && e.lq_ptr != exp_lq_head) begin
+          tb_error($sformatf(
+                   "testbench: retiring LQ entry %0d, expected %0d", e.lq_ptr.idx, exp_lq_head.idx
+                   ));
+        end
+        exp_lq_head = tb_dispatch::ptr_add_lq(e.lq_ptr, 1);
+        loads++;
+      end
+      if (holds_sq(e)) begin
+        if (heads_known && e.sq_ptr != exp_sq_head) begin
+          tb_error($sformatf(
+                   "testbench: retiring SQ entry %0d, expected %0d", e.sq_ptr.idx, exp_sq_head.idx
+                   ));
+        end
+        exp_sq_head = tb_dispatch::ptr_add_sq(e.sq_ptr, 1);
+        stores++;
+      end
+      if (!e.phantom) begin
+        ref_model.retire(e);
+        retired_ops++;
+        if (e.op.op == OP_LOAD) retired_loads++;
+        if (e.op.op == OP_STORE) retired_stores++;
+      end
+    end
+    if (loads != int'(ld_count) || stores != int'(st_count)) begin
+      tb_error($sformatf(
+               "testbench: retired %0d/%0d, shown %0d/%0d", loads, stores, ld_count, st_count));
+    end
+    if (retire_cur != 0) last_retire_cycle = tb_cycle;
+    if (loads != 0 && stores != 0) heads_known = 1'b1;
+    retire_cur = 0;
+  endfunction
+
+  // Trap handler: repair the page and run the operation again, or skip a
+  // misaligned atomic, which no repair can fix
+  function int trap(tb_rob_entry_t e);
+    traps++;
+    trap_log.push_back(e.cause);
+    if (e.cause == EXC_LOAD_MISALIGNED || e.cause == EXC_STORE_MISALIGNED) return e.prog_idx + 1;
+    pt.repair(e.tval[VA_W-1:PAGE_OFS_W]);
+    dtlb.invalidate(e.tval[VA_W-1:PAGE_OFS_W]);
+    return e.prog_idx;
+  endfunction
+
+  function void apply_flush(rob_id_t id);
+    int      idx;
+    int      restart;
+    bit      lq_killed;
+    bit      sq_killed;
+    lq_ptr_t lq_ptr;
+    sq_ptr_t sq_ptr;
+    idx = find(id);
+    if (idx < 0) begin
+      tb_error($sformatf("testbench: flush of rob %0d, which is not live", id));
+      return;
+    end
+    flush_count[int'(flush_cur_kind)]++;
+    restart   = -1;
+    lq_killed = 1'b0;
+    sq_killed = 1'b0;
+    lq_ptr    = '0;
+    sq_ptr    = '0;
+    for (int i = idx; i < q.size(); i++) begin
+      if (q[i].phantom) continue;
+      if (restart < 0 && !q[i].wrong_path) restart = q[i].prog_idx;
+      if (!lq_killed && holds_lq(q[i])) begin
+        lq_killed = 1'b1;
+        lq_ptr    = q[i].lq_ptr;
+      end
+      if (!sq_killed && holds_sq(q[i])) begin
+        sq_killed = 1'b1;
+        sq_ptr    = q[i].sq_ptr;
+      end
+    end
+    if (flush_cur_kind == FLUSH_TRAP) restart = trap(q[idx]);
+    sched.kill(id, head_id);
+    while (q.size() > idx) void'(q.pop_back());
+    disp.rewind(restart, lq_killed, lq_ptr, sq_killed, sq_ptr);
+  endfunction
+
+  function void observe(tb_sample_t s, tb_drive_t d);
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (s.ld_wb_valid[p]) writeback(s.ld_wb[p], $sformatf("load pipe %0d", p));
+    end
+    if (s.late_wb_valid) writeback(s.late_wb, "late port");
+    for (int k = 0; k < CMPL_PORTS; k++) begin
+      if (s.st_cmpl_valid[k]) store_complete(s.st_cmpl_rob_id[k]);
+    end
+    if (s.head_cmpl_valid) head_complete(s.head_cmpl, d.rob_head_id);
+    check_barriers();
+    apply_retire(d.ld_retire_cnt, d.st_retire_cnt);
+    if (d.flush_valid) apply_flush(d.flush_rob_id);
+    if (s.replay_valid) request_replay(s.replay_rob_id);
+
+    if (q.size() > 0 && tb_cycle - last_retire_cycle > longint'(cfg.hang_cycles)) begin
+      tb_error($sformatf("hang: no retirement for %0d cycles, head %s", cfg.hang_cycles, describe(0)
+               ));
+      tb_hung           = 1'b1;
+      last_retire_cycle = tb_cycle;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Decisions for the next cycle
+  // ===========================================================================
+
+  function void pick_flush(int idx, flush_kind_e kind, inout int best,
+                           inout flush_kind_e best_kind);
+    if (best < 0 || idx < best) begin
+      best      = idx;
+      best_kind = kind;
+    end
+  endfunction
+
+  function void decide();
+    int          best;
+    flush_kind_e best_kind;
+    int          limit;
+    int unsigned loads;
+    int unsigned stores;
+
+    best      = -1;
+    best_kind = FLUSH_NONE;
+    if (q.size() > 0 && q[0].exc && !q[0].wrong_path) pick_flush(0, FLUSH_TRAP, best, best_kind);
+    foreach (q[i]) begin
+      if (q[i].replay_pending && q[i].replay_cycle <= tb_cycle + 1) begin
+        pick_flush(i, FLUSH_REPLAY, best, best_kind);
+        break;
+      end
+    end
+    foreach (q[i]) begin
+      if (q[i].wrong_path) begin
+        if (q[i].flush_cycle <= tb_cycle + 1 || i == 0)
+          pick_flush(i, FLUSH_BRANCH, best, best_kind);
+        break;
+      end
+    end
+    if (q.size() > 0 && !q[0].phantom && rng.chance(
+            cfg.head_nuke_pct
+        ) && (q[0].op.op == OP_LR || q[0].op.op == OP_SC || q[0].op.op == OP_AMO)) begin
+      pick_flush(0, FLUSH_NUKE, best, best_kind);
+    end
+    if (q.size() > 0 && rng.chance_permille(cfg.nuke_permille)) begin
+      int idx;
+      idx = int'(rng.range(0, q.size() - 1));
+      if (!q[idx].phantom && !q[idx].wrong_path) pick_flush(idx, FLUSH_NUKE, best, best_kind);
+    end
+    flush_next      = best >= 0;
+    flush_next_id   = (best >= 0) ? q[best].rob_id : '0;
+    flush_next_kind = best_kind;
+
+    // Retire completed operations older than the flush point
+    limit           = (best >= 0) ? best : q.size();
+    loads           = 0;
+    stores          = 0;
+    retire_next     = 0;
+    if (!rng.chance(cfg.retire_stall_pct)) begin
+      for (int i = 0; i < limit && retire_next < 8; i++) begin
+        tb_rob_entry_t e;
+        e = q[i];
+        if (!e.completed || e.replay_pending || e.wrong_path || e.exc) break;
+        if (holds_lq(e) && loads == LD_RETIRE_W) break;
+        if (holds_sq(e) && stores == ST_RETIRE_W) break;
+        if (holds_lq(e)) loads++;
+        if (holds_sq(e)) stores++;
+        retire_next++;
+      end
+    end
+    ld_retire_next = 3'(loads);
+    st_retire_next = 2'(stores);
+  endfunction
+
+  // Move the decisions into the drive of the next cycle
+  function void drive(inout tb_drive_t d);
+    d.rob_head_id   = head_id;
+    d.ld_retire_cnt = ld_retire_next;
+    d.st_retire_cnt = st_retire_next;
+    d.flush_valid   = flush_next;
+    d.flush_rob_id  = flush_next_id;
+    retire_cur      = retire_next;
+    flush_cur_kind  = flush_next_kind;
+  endfunction
+
+endclass

@@ -1,0 +1,14 @@
+// =============================================================================
+// tb_test_pkg.sv : Headway-LSU top-level test sequences
+// =============================================================================
+
+package tb_test_pkg;
+
+  import hw_lsu_pkg::*;
+  import tb_pkg::*;
+
+  `include "tb_test_base.svh"
+  `include "tb_review_tests.svh"
+  `include "tb_tests.svh"
+
+endpackage
