@@ -155,7 +155,8 @@ four SQ entries are free after the allocations of the current cycle, and it is
 low in the cycle after a flush and in every cycle in which the store-set
 predictor writes its table. Slots presented in a cycle with ``flush_valid_i``
 are never allocated, whatever ``disp_ready_o`` shows, because every such slot
-is younger than the flush point.
+is younger than the flush point. For the same reason a dispatch group or an
+issue killed by a flush may be withdrawn in the flush cycle.
 
 The scheduler may issue an operation no earlier than two cycles after D0.
 
@@ -270,7 +271,8 @@ A request (``dtlb_req_o`` = {virtual page, store flag}) is made in L1 or S1,
 and the response ``dtlb_rsp_i`` = {hit, physical page, page fault, access
 fault} is returned combinationally in the same cycle. ``hit`` low is a miss,
 for which the DTLB starts a walk on its own. With ``hit`` high, a fault flag
-reports a fault, and otherwise the physical page is valid.
+reports a fault, and otherwise the physical page is valid. A page fault takes
+priority over an access fault.
 
 ``dtlb_refill_i`` is a one-cycle pulse that is sent when a walk finishes,
 successfully or with a fault. A lookup from the next cycle on sees the result.
@@ -294,7 +296,9 @@ L3    ``l1d_ld_rsp_valid_i``,      response for every request not killed:
                                    doubleword, miss, or refused
 ===== ============================ =========================================
 
-A killed request gets no response and takes no MSHR. A miss takes an MSHR and
+Every request is followed by exactly one tag transfer in the next cycle on
+the same pipe. A killed request gets no response and takes no MSHR. A hit
+returns the memory contents as of the request's L1 cycle. A miss takes an MSHR and
 is answered later by exactly one miss-data transfer with the same ID, any
 number of cycles later but no earlier than the second cycle after the miss
 response. Miss data may arrive in any order. A refused request (every MSHR
@@ -372,10 +376,12 @@ Offset  Name                  Access Contents
                                      entries in use, [23:16] CSB entries in
                                      use, [24] L1D online, [25] build (1 for
                                      RVTSO)
-0x10    ``CNT_LOADS``         RW     loads written back
+0x10    ``CNT_LOADS``         RW     loads written back, and every result
+                                     on the late port
 0x18    ``CNT_STORES``        RW     stores reported complete
 0x20    ``CNT_FORWARDS``      RW     loads written back with forwarded data
-0x28    ``CNT_MISSES``        RW     L1D miss responses
+0x28    ``CNT_MISSES``        RW     L1D miss responses to loads not
+                                     killed by a flush
 0x30    ``CNT_PRED_WAITS``    RW     loads parked on a predicted dependence
 0x38    ``CNT_FALSE_WAITS``   RW     loads that waited on a predicted
                                      dependence and then wrote back without
@@ -404,8 +410,9 @@ n   Reason                      Wake event
 10  executed at the ROB head    the ordering logic finishes it
 === =========================== ===========================================
 
-Counters count up by the number of events in a cycle and wrap. A write sets a
-counter to the written value. After reset ``CTRL`` selects store-set mode and
+Counters count up by the number of events in a cycle and wrap, one cycle
+after the event. A write sets a counter to the written value, and an event
+counted in the cycle of the write is lost. After reset ``CTRL`` selects store-set mode and
 a clear period of zero, and every counter reads zero. A mode change takes
 effect for loads dispatched after it. Loads already waiting still wake.
 
@@ -414,8 +421,9 @@ effect for loads dispatched after it. Loads already waiting still wake.
 
 The block has one clock domain, so a reset affects all of it. While
 ``rst_ni`` is low every ready output and every valid output is low, and no
-input transfer is accepted. Reset empties the LQ, SQ and CSB, clears the
-store-set predictor's valid bits, the LR reservation, the response-owed bits
+input transfer is accepted. Reset empties the LQ, SQ and CSB, so that committed stores not yet
+written to the L1D are lost, and it clears the store-set predictor's valid
+bits, the LR reservation, the response-owed bits
 and the event counters, and restores ``CTRL``. RAM contents are not cleared
 and are masked by the valid bits.
 
