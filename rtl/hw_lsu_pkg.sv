@@ -562,6 +562,7 @@ package hw_lsu_pkg;
   // Late writeback request of the ordering unit
   typedef struct packed {
     logic valid;
+    logic busy;   // flop copy of valid before the flush check, holds off miss data
     wb_t  wb;
   } late_req_t;
 

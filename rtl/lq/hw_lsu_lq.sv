@@ -421,7 +421,9 @@ module hw_lsu_lq
 
   assign fill_idx     = fill_i.id;
   assign late_gnt_o   = late_req_i.valid;
-  assign fill_ready_o = active_q && !late_req_i.valid;
+  // Miss data waits while the ordering unit holds a result, killed or not, so that the
+  // ready output comes from flops
+  assign fill_ready_o = active_q && !late_req_i.busy;
 
   always_comb begin
     fill_hit = '0;

@@ -415,6 +415,7 @@ module hw_lsu_order
   // The kill masks the request to keep a dead ROB id off the late port,
   // because a local SC failure can be flushed in its writeback cycle
   assign late_req_o.valid  = late_valid_q && !op_killed;
+  assign late_req_o.busy   = late_valid_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{lq_head_i.lq_ptr, lq_head_i.fence_succ,

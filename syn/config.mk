@@ -1,0 +1,52 @@
+# =============================================================================
+# config.mk : ORFS design setup for Headway-LSU
+# =============================================================================
+
+SYN_DIR   := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+LSU_SRC   ?= $(abspath $(SYN_DIR)/..)
+LSU_BUILD ?= RVWMO
+LSU_LIST  := $(LSU_SRC)/rtl/hw_lsu.f
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = hw_lsu
+
+export VERILOG_FILES        = $(addprefix $(LSU_SRC)/,$(shell grep -v '^+' $(LSU_LIST)))
+export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(LSU_SRC)/%,$(shell grep '^+incdir+' $(LSU_LIST)))
+export VERILOG_DEFINES      = -D SYNTHESIS -D HW_ASAP7_MACROS
+export VERILOG_TOP_PARAMS   = MemModel hw_lsu_pkg::MM_$(LSU_BUILD)
+export SDC_FILE             = $(SYN_DIR)/hw_lsu.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# Adders go through the Kogge-Stone map of the flow. Full-adder extraction is
+# left out because it is slow on a design of this size.
+export ADDER_MAP_FILE        =
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+# The fakeram model has one corner, so it is timed as is at both corners
+export CORNER                = WC
+export CORNERS               = WC BC
+export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS       = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export MACRO_PLACE_HALO      = 2 2
+export GDS_ALLOW_EMPTY       = fake.*
