@@ -50,7 +50,7 @@ draw() {
   [ -f "$table" ] || printf '%s\n' \
     '# Deliberate test bugs: each row is one fault planted in a copy of the RTL, never in the product.' \
     '# id	unit	file	line	old	new	test' > "$table"
-  next_id=$(( $(grep -vc '^#' "$table" || true) + 1 ))
+  next_id=$(( $(grep -v '^#' "$table" | cut -f1 | tr -d M | sort -n | tail -n 1) + 1 ))
   for class in control data; do
     picked=$(candidates | awk -F'\t' -v c="$class" '$1 == c' |
       shuf -n $((count / 2)) --random-source=<(yes "$seed$class"))
