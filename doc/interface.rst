@@ -152,8 +152,9 @@ following cycle.
 
 ``disp_ready_o`` is a flop. It is high only when at least four LQ entries and
 four SQ entries are free after the allocations of the current cycle, and it is
-low in the cycle after a flush and in every cycle in which the store-set
-predictor writes its table. Slots presented in a cycle with ``flush_valid_i``
+low in the cycle after a flush and for two or three cycles each time the
+store-set predictor trains (it reads its table, then writes one or two
+entries). Slots presented in a cycle with ``flush_valid_i``
 are never allocated, whatever ``disp_ready_o`` shows, because every such slot
 is younger than the flush point. For the same reason a dispatch group or an
 issue killed by a flush may be withdrawn in the flush cycle.
@@ -174,8 +175,9 @@ twice.
 --------------------------------
 
 A store, SC or AMO is issued once on either store pipe with ``st_issue_i`` =
-{SQ pointer, base, 12-bit signed offset}. ``st_issue_ready_o[p]`` is a flop,
-lowered one cycle ahead when the SQ replays a store after a DTLB miss.
+{SQ pointer, base, 12-bit signed offset}. ``st_issue_ready_o[p]`` is a flop. It is low in
+every cycle in which the SQ replays a store into pipe *p* after a DTLB miss,
+and during reset.
 
 The store data is given once on either store data port, ``st_data_i`` = {SQ
 pointer, 64-bit register value}. It is always accepted, may come before or
@@ -455,7 +457,11 @@ result is correct and a test must accept both.
        for it follows two cycles after the address write.
    * - A store address is written while a younger overlapping load is in
        L2, L3, L4 or waits for miss data, or has written back
-     - A replay request for the oldest such load.
+     - A replay request for the oldest such load. A load that is already
+       bound to park and search again (a predicted dependence, an unknown
+       older address in conservative mode, an older split store, or any
+       other replay park decided in L3 or L4) is left out, because its next
+       search sees the store.
    * - A store address is written before a younger overlapping load reaches
        L1
      - The load forwards (contained, data present) or waits. No replay.
@@ -478,7 +484,9 @@ result is correct and a test must accept both.
        ROB head and does not retire in that cycle. RVWMO: the loads are
        marked, and a replay request follows for a marked load when an older
        load that overlaps its bytes executes later, in L2 or by a result on
-       the late port (miss data or an LR result).
+       the late port (miss data or an LR result). The compare uses the page
+       offset and the byte mask only, so a load of another page with the
+       same offset can also cause the replay request.
    * - An invalidation of a load's line while the load is in L4
      - The load counts as written back, as in the row above.
    * - A flush in the same cycle as dispatch
@@ -531,8 +539,9 @@ a load that has written back   older load that overlaps   is squashed
 
 A FENCE whose successor set contains R, FENCE.TSO, FENCE.I, and an LR, SC or
 AMO with ``aq`` hold every younger load until they complete. A FENCE whose
-predecessor set contains W, FENCE.I, and every LR, SC and AMO wait at the ROB
-head until every older store has been written to the L1D.
+predecessor set contains W, FENCE.I, and every LR, SC and AMO sent to the
+L1D wait at the ROB head until every older store has been written to the
+L1D. An SC without a valid reservation fails at once, without a request.
 
 8.3 Two harts
 -------------

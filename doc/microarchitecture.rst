@@ -1,0 +1,821 @@
+.. =============================================================================
+.. microarchitecture.rst : Headway-LSU pipelines, queues and ordering rules
+.. =============================================================================
+
+=============================================
+Headway-LSU Microarchitecture Specification
+=============================================
+
+1. Design
+=========
+
+Headway-LSU executes the loads, stores, atomics and fences of a 64-bit
+out-of-order RISC-V core. Up to four memory operations a cycle are allocated
+in program order into a 64-entry load queue (LQ) and a 48-entry store queue
+(SQ). Two load pipes execute loads. Two store pipes translate store
+addresses, and store data arrives on two ports of its own. A load may run
+ahead of older stores whose addresses are still unknown, and a store-set
+predictor holds back only the loads that have conflicted with a store before.
+When a store address resolves and a younger overlapping load has already
+read memory, the LSU asks the ROB to flush from that load.
+
+Retired stores move from the SQ head into the committed store buffer (CSB),
+whose 16 line entries write the L1D one masked 64-byte line a cycle. Fences,
+atomics and faults are handled at the ROB head by the ordering unit. The
+``MemModel`` parameter selects the RVWMO or the RVTSO build, and the two
+builds differ only in the rules of Section 9.
+
+Ports, parameters and registers are given in the *Headway-LSU Interface
+Specification*. This document describes how the block meets that
+specification, in the terms and identifiers of the package ``hw_lsu_pkg``.
+The search, wait and ordering rules were model-checked, and the rules that
+the models found are listed in *Protocol models*, section "Rules found by
+the models".
+
+The figure below shows the units and their main connections. Blocks carry
+the module names without the ``hw_lsu_`` prefix. The links of the ordering
+unit to the queue heads, the CSB search and the invalidation input are left
+out.
+
+::
+
+                          rename, dispatch
+                                 | 4 slots
+                                 v
+                   +----------------------------+
+                   | dispatch  D0               |
+                   | ssp       D1   SSIT, LFST  |
+                   +----------------------------+
+                         |                |
+    load issue           v                v         store issue   store data
+        |         +------------+   +------------+        |              |
+        |         | lq    (64) |   | sq    (48) |<-------|--------------+
+        |         +------------+   +------------+        |
+        |           |   ^    ^         |     |  ^        |
+        |  replay   |   |L4  |         |view |  |S1      |
+        v           v   |    |         v     |  |write   v
+    +---------------------+  |     +-------+ |  |   +-----------------+
+    | ld_pipe  x2         |  |     | fwd   | |  +---| st_pipe  x2     |
+    | L0 to L4            |<-|---->|       | |      | S0 to S3        |
+    +---------------------+  |     +-------+ |      +-----------------+
+          ^                  |  S2 search    |               |
+          |                  +---------------|---------------+
+          |                                  v 2 stores a cycle
+          |                           +------------+    +------------+
+          |                           | csb   (16) |    | order      |<--> ROB
+          |                           +------------+    +------------+
+          | load request, response           | write          | atomic
+          v                                  v                v
+    ======================================================================
+                                     L1D
+
+2. Units and modules
+====================
+
+Each module is kept in a file of its own name, in the directory given in the
+table below.
+
+===================== ============= ==========================================
+Module                Directory     Job
+===================== ============= ==========================================
+``hw_lsu``            ``rtl``       unit wiring and event collection
+``hw_lsu_dispatch``   ``rtl/top``   D0 allocation and the dispatch ready
+``hw_lsu_csr``        ``rtl/top``   control, status and event counters
+``hw_lsu_ssp``        ``rtl/ssp``   SSIT, LFST, training and clearing
+``hw_ram_1rw``        ``rtl/ram``   one-port RAM wrapper
+``hw_lsu_lq``         ``rtl/lq``    LQ pointers, owed bits, miss data, late
+                                    port
+``hw_lsu_lq_entry``   ``rtl/lq``    state of one LQ entry
+``hw_lsu_lq_wake``    ``rtl/lq``    wake conditions and barrier pointer
+``hw_lsu_lq_select``  ``rtl/lq``    replay select and load issue ready
+``hw_lsu_lq_search``  ``rtl/lq``    violation and invalidation search,
+                                    squash select
+``hw_lsu_lq_pick``    ``rtl/lq``    oldest requests in the LQ ring
+``hw_lsu_sq``         ``rtl/sq``    SQ entries, set-resolve, completion,
+                                    commit, drain, replay after a DTLB miss
+``hw_lsu_sq_pick``    ``rtl/sq``    oldest two requests in the SQ ring
+``hw_lsu_fwd``        ``rtl/sq``    forwarding for both load pipes
+``hw_lsu_fwd_pipe``   ``rtl/sq``    two-stage SQ search of one load pipe
+``hw_lsu_csb``        ``rtl/csb``   CSB entries, merge, drain, online
+                                    interlock
+``hw_lsu_csb_search`` ``rtl/csb``   two-stage CSB search of one load pipe
+``hw_lsu_ld_pipe``    ``rtl/pipe``  one load pipe, L0 to L4
+``hw_lsu_st_pipe``    ``rtl/pipe``  one store address pipe, S0 to S3
+``hw_lsu_order``      ``rtl/order`` fences, atomics, reservation and fault
+                                    reports at the ROB head
+===================== ============= ==========================================
+
+The package ``hw_lsu_pkg`` holds every type that crosses a unit boundary and
+the shared helper functions. The assertion macros are kept in
+``hw_assert.svh``, which every module includes.
+
+A queue entry is named by a pointer of index and wrap bit (``lq_ptr_t``,
+``sq_ptr_t``). Its age is its distance from the queue head (``lq_age``,
+``sq_age``), and the entry with the smaller age is the older one. Because
+``SQ_DEPTH`` is not a power of two, SQ pointers are advanced with
+``sq_ptr_add``. ROB ids are compared by their distance from the ROB head
+(``rob_age``), and a flush kills an operation when ``rob_killed`` is true for
+its ROB id. The oldest of a set of requests in a queue is found by splitting
+the ring at the head index and searching both halves with a parallel prefix,
+so no select walks the queue entry by entry.
+
+3. Pipelines
+============
+
+3.1 Dispatch
+------------
+
+Dispatch takes two cycles, as shown in the table below.
+
+===== ========================================================================
+Stage Work
+===== ========================================================================
+D0    Group accepted. LQ and SQ entries allocated at the tails, recorded tails
+      written, tails advanced. PC hashed (``ssit_hash``) and each slot's own
+      SSIT copy read.
+D1    SSIT data out. LFST read and written in slot order. Dependence and
+      predecessor written into the LQ and SQ entries at the end of the stage.
+===== ========================================================================
+
+Slot *i* takes the entry at the tail advanced by the number of earlier valid
+slots that take an entry of the same queue. Each slot records ``lq_tail``, the
+first LQ entry younger than itself, which bounds a store's violation search.
+Each slot also records ``sq_tail``, the SQ entry that a store in its own slot
+would take. The stores of earlier slots in the group are therefore older than
+the slot, and its own SQ entry is not.
+
+The dispatch ready is a flop. It is set for the next cycle only when no flush
+is shown, the predictor does not hold dispatch, and at least four free LQ
+entries and four free SQ entries remain after this cycle's allocation. A
+flush blocks allocation in its own cycle and clears the ready for the next,
+which is the walk-back cycle. The dependence is written at the end of D1, so
+the first issue of a load, no earlier than two cycles after D0, reads it.
+
+3.2 Load pipe
+-------------
+
+The two load pipes are identical. Each runs the stages in the table below.
+
+===== ========================================================================
+Stage Work
+===== ========================================================================
+L0    Select the LQ replay if one is offered, otherwise the scheduler issue.
+      Read the entry's fields from the LQ. AGU, or the page and offset kept
+      in the entry for a replay. Split check and the misalignment check of
+      an LR.
+L1    DTLB lookup unless the entry is translated. L1D request with the page
+      offset and the LQ index as ID. Search stage 1 in the SQ and the CSB.
+      Barrier compare. Seen bits start.
+L2    Physical page and kill to the L1D. Search stage 2. Speculative wakeup.
+      For a translated load the physical address and byte mask are written
+      to the LQ entry at the end of the stage, and the entry's
+      search-finished flag is set.
+L3    L1D response and forwarding result. Outcome chosen.
+L4    Writeback or cancel from flops. Outcome written to the LQ entry.
+===== ========================================================================
+
+The L1D request is made only for a load (not an LR) that is not split, while
+the L1D is online and the response-owed bit of the load's index is clear. It
+is killed in L2 when, in L1, the lookup missed or faulted, the load was
+flushed, or the load was found younger than the barrier. The wakeup in L2 is
+raised for a load that reached L2 translated without a fault, is neither
+split nor an LR, and is not held by the barrier. Every load woken in L2 that
+does not write back in L4 shows a cancel in L4, including a load that a flush
+killed in L2 or L3.
+
+An issue or replay is selected from state of the previous cycle, so L0 kills
+the operation on a flush of the previous cycle as well as of the current one.
+Each later stage kills on a flush of its own cycle.
+
+The outcome of L3 is chosen in the priority order below.
+
+#. A fault, found in L0 or in the DTLB lookup. The cause is recorded, and the
+   load parks with ``WAIT_HEAD`` for the ordering unit to report it.
+#. DTLB miss. Park with ``WAIT_TLB``.
+#. Split access or LR. Park with ``WAIT_HEAD``.
+#. Younger than the barrier. Park with ``WAIT_BARRIER``.
+#. The forwarding unit reports ``FWD_WAIT``. Park with its reason.
+#. The forwarding unit reports ``FWD_DATA``. Done with the forwarded
+   doubleword.
+#. L1D hit. Done with the L1D doubleword.
+#. L1D miss. Park with ``WAIT_MISS``.
+#. Otherwise (refused, owed index or L1D offline). Park with ``WAIT_MSHR``.
+
+An invalidation of the load's line while the load is in L2 or L3 turns a done
+or ``WAIT_MISS`` outcome into an immediate replay, except for the load at the
+ROB head. A miss response sets the owed bit of the index even when the load
+has been flushed, because the L1D owes the miss data all the same. The
+loaded value is extracted and extended by ``load_format`` in L3 and written
+back from flops in L4.
+
+3.3 Store address pipe
+----------------------
+
+The two store address pipes run the stages in the table below.
+
+===== ========================================================================
+Stage Work
+===== ========================================================================
+S0    Select the SQ replay or the scheduler issue. Read the entry's fields
+      from the SQ. AGU, or the virtual address kept in the entry for a
+      replay. Split check, and the misalignment check of an SC or AMO.
+S1    DTLB lookup. Page, offset, byte mask and flags written into the SQ
+      entry at the end of the stage. Prefetch line chosen.
+S2    Violation search in the LQ. Write-permission prefetch shown from flops.
+S3    Violation search marked finished in the SQ entry.
+===== ========================================================================
+
+On a DTLB hit the SQ entry receives the physical page and its address
+becomes valid. On a miss or a fault the entry keeps the virtual page, and only
+a hit goes on to the violation search. Every S1 write with a hit raises the
+store address pulse, which wakes loads waiting in conservative mode. A store
+that missed waits in the SQ and is replayed into a store pipe after a DTLB
+refill pulse, including one that arrives in its S1 cycle. The SQ chooses up
+to two such stores a cycle, oldest first, and lowers the store issue ready of
+a pipe in the cycle in which it replays into that pipe.
+
+The prefetch is skipped while the L1D is offline and when its line equals
+the last line prefetched by the same pipe. Store data is written into the SQ
+entry in the cycle it arrives, on either data port.
+
+3.4 Commit and CSB drain
+------------------------
+
+Retirement frees up to four LQ entries from the LQ head and marks up to two
+SQ entries committed a cycle. The two oldest committed SQ entries are offered
+to the CSB each cycle in order, and an accepted entry leaves the SQ. The
+second is accepted only with the first. A committed SC or AMO leaves alone
+and without a CSB insert, because the L1D has already performed it.
+
+A store merges into an open CSB entry of the same line or takes a free
+entry, by the rules of Section 9.1, and two inserts to one line in the same
+cycle merge with each other. The CSB keeps the allocation order of its
+entries in an age matrix. The oldest entry that has not been sent is the
+send candidate, and it stops taking stores from the first cycle in which it
+is the candidate, so that no merge is lost from a write being loaded. The
+candidate is loaded into the write output register in
+every cycle in which the register is empty or its write is accepted, so
+writes leave with no bubble between entries. An entry is freed by the done
+response that carries its ID. The CSB accept does not depend on the write
+channel's ready.
+
+4. Storage
+==========
+
+4.1 Structures
+--------------
+
+The table below lists the storage of the block. Every structure that is
+searched each cycle is kept in flops, and a flop array over 4,096 bits is
+written as one register per entry so that synthesis infers no memory.
+
+================= ======= ====================================================
+Structure         Entries Kept in
+================= ======= ====================================================
+LQ                64      flops
+SQ                48      flops
+CSB               16      flops, line address, 64 data bytes, 64-bit byte
+                          mask and an age matrix row per entry
+LFST              64      flops, a valid bit and an SQ pointer per entry
+SSIT              2,048   four one-port RAM copies of 6-bit set IDs, valid
+                          bits in 2,048 flops
+Response-owed     64      flops, one bit per LQ index
+================= ======= ====================================================
+
+4.2 Load queue entry
+--------------------
+
+Each LQ entry holds the fields in the table below.
+
+============ =================================================================
+Group        Fields
+============ =================================================================
+Operation    valid, op, AMO function, size, unsigned, ``aq``, ``rl``, fence
+             bits, ROB id, destination tag, SSIT index, barrier
+Order        ``sq_tail`` recorded in D0, dependence pointer and valid from D1
+Address      page, page offset, byte mask, translated
+State        wait reason (``ld_wait_e``), waited-for SQ or CSB entry, ready,
+             in pipe, done, search-finished, blocked
+Result       exception, cause, split
+Forwarding   forwarding store pointer and valid
+Invalidation drop flag, RVWMO mark
+============ =================================================================
+
+The page and offset fields hold the physical address, written at the end of
+L2, once the load is translated. After a DTLB miss or a fault the translated
+flag is cleared and the fields hold the virtual address that L4 returns. A
+replay therefore needs no other copy of the address, and a fault is reported
+with its virtual address. The blocked flag records that the last pass found
+the index owed or the L1D offline in L1.
+
+4.3 Store queue entry
+---------------------
+
+Each SQ entry holds the fields in the table below.
+
+============ =================================================================
+Group        Fields
+============ =================================================================
+Operation    valid, committed, op, size, ROB id, wrap bit, ``lq_tail``, SSIT
+             index, predecessor pointer and valid from D1
+Address      page (virtual until translated, physical after), page offset,
+             byte mask of the first doubleword, split, exception and cause,
+             DTLB wait and ready, address valid
+Data         data valid, 64-bit data as written
+State        in pipe, search finished (S3), completion reported, done at the
+             head, set-resolved
+============ =================================================================
+
+Every entry is shown to the LQ, the forwarding unit and the predictor as an
+``sq_view_t``, with the data shifted to its place in the doubleword. The view
+never shows the data of an SC or AMO as valid, because that data is an
+operand and not the value of memory. A load that overlaps such an entry
+therefore waits until the entry leaves.
+
+4.4 Response-owed bits
+----------------------
+
+The L1D request ID of a load is its LQ index. Each index has a response-owed
+bit, set by a miss response and cleared when miss data with that ID arrives,
+whether or not the load that missed is still there. While the bit is set, no
+load in that index sends an L1D request, and a load that reaches L3 parks with
+``WAIT_MSHR``. Miss latency is unbounded, so a killed load's miss data can
+arrive after its index has been allocated twice more, and a generation bit
+would not tell the responses apart.
+
+4.5 Reuse delay
+---------------
+
+An SQ entry that leaves the SQ, and a CSB entry that is freed, keeps its
+contents and is not allocated again for two cycles. A load that matched the
+entry in search stage 1 therefore still reads the same store in L2 and L3.
+The SQ counts a departed entry as free from the next cycle, and the
+registered dispatch ready adds the second cycle. The CSB keeps each freed
+entry out of its free vector for two cycles.
+
+4.6 SSIT RAM
+------------
+
+Each of the four SSIT copies is a ``hw_ram_1rw`` of ``SSIT_DEPTH`` words of
+``SSID_W`` bits, one copy per dispatch slot, and is mapped to
+``fakeram7_2048x39`` on ASAP7 when ``HW_ASAP7_MACROS`` is defined. Without
+that define the wrapper holds a behavioral model, and it stops elaboration
+when the array would exceed 4,096 bits without a macro. A copy is read in D0
+and its data is used in D1 only, because the macro's output is not held
+after an idle cycle. A training write writes all four copies in the same
+cycle. The valid bits are flops so that a clear takes one cycle, and RAM
+contents are never used without them.
+
+5. Disambiguation and forwarding
+================================
+
+5.1 Older stores
+----------------
+
+A load's older stores are the SQ entries from the SQ head up to, but not
+including, the ``sq_tail`` that it recorded, and every CSB entry. A store
+whose address is not yet valid is ignored by the search, which is the
+speculation that the violation search of Section 7 checks.
+
+5.2 Two-stage search
+--------------------
+
+Each load pipe has its own SQ search slice (``hw_lsu_fwd_pipe``), which runs
+in the stages of the table below.
+
+===== ========================================================================
+Stage Work
+===== ========================================================================
+L1    Age mask from the SQ head and the load's ``sq_tail``. Compare of the
+      doubleword index within the page (address bits 11 to 3) and the byte
+      mask with every older entry whose address is valid and that is not
+      split. Any older store with an unknown address, and the youngest
+      older split store, are noted. The matches are registered in two halves,
+      below and above the ``sq_tail`` index.
+L2    Physical page compare on the matches and youngest select, preferring
+      the half below the ``sq_tail`` index. Predicted dependence checked.
+      A wait on the dependence, an unknown address or a split store is
+      reported to the LQ at once (Section 7.1).
+L3    Mask and data of the selected entry read from the SQ view.
+      Containment checked and the result given to the pipe.
+===== ========================================================================
+
+No decision is taken on the page-offset compare alone, so a 4K alias never
+forwards or waits. Its cost is the second search stage.
+
+5.3 Containment
+---------------
+
+The selected store forwards (``FWD_DATA``) only when the load is naturally
+aligned, every byte of the load is in the store's byte mask, and the store's
+data is valid in L3. A contained load whose store has no data yet waits with
+``WAIT_DATA``. A load that is not contained waits with ``WAIT_SQ`` until the
+store leaves the SQ.
+
+The result of L3 is chosen in the priority order below.
+
+#. The predicted store is still an older SQ entry and is not set-resolved.
+   ``WAIT_DEP`` on that store.
+#. Conservative mode and an older store address is unknown. ``WAIT_ADDR``.
+#. An older split store. ``WAIT_SQ`` on that store.
+#. The youngest older overlapping SQ store. Forward, ``WAIT_DATA`` or
+   ``WAIT_SQ`` as above.
+#. The CSB result of Section 5.4.
+#. ``FWD_NONE``, and the pipe uses the L1D response.
+
+5.4 CSB forwarding
+------------------
+
+Each load pipe also has a CSB search slice (``hw_lsu_csb_search``). In L1 it
+compares the line within the page and the byte mask with every valid entry,
+and in L2 it compares the physical page and selects the youngest overlapping
+entry through the age matrix. The result for L3 (hit, covers, entry index and
+doubleword) is registered. When no SQ store overlaps the load, the youngest
+overlapping CSB entry forwards its doubleword if its mask covers the load.
+Otherwise the load waits with ``WAIT_CSB`` until that entry is freed. An
+entry freed after stage 1 stays in the match, because its write may not be
+visible to the load's own L1D read.
+
+A store that moves from the SQ to the CSB is seen by a search in exactly one
+of them. A load whose L1 is in or before the cycle in which the store leaves
+the SQ matches it in the SQ and reads it there in L2 and L3 (Section 4.5). A
+load whose L1 is later finds it in the CSB.
+
+5.5 Split stores
+----------------
+
+A load that finds an older split store in the SQ waits until that store
+leaves the SQ, whatever its address, because the store's second half is seen
+by no search until the CSB takes it. The split store is noted in stage 1,
+from the same SQ state as the overlap compare. A check in stage 2 would miss
+a split store that leaves the SQ in the load's L1 cycle, which the CSB search
+of that cycle does not yet hold.
+
+6. Store-set prediction
+=======================
+
+6.1 Modes
+---------
+
+The predictor follows Chrysos and Emer, "Memory Dependence Prediction Using
+Store Sets", ISCA 1998. The ``CTRL`` register selects one of the modes of
+``pred_mode_e``, which act as in the table below.
+
+===================== ========================================================
+Mode                  Loads wait for
+===================== ========================================================
+``PRED_STORE_SET``    the store that the LFST named at dispatch
+``PRED_CONSERVATIVE`` every older store address to be known
+``PRED_SPECULATIVE``  nothing
+===================== ========================================================
+
+A load receives a dependence in D1 only in store-set mode, so a mode change
+applies to loads dispatched after it. Stores record their predecessor in
+every mode. Loads already waiting still wake, because their wake conditions
+are read from the SQ.
+
+6.2 Lookup at dispatch
+----------------------
+
+The SSIT is indexed by ``ssit_hash`` of the PC. Each valid entry holds a store
+set ID (``ssid_t``). The LFST holds, for each store set, the SQ pointer of the
+last dispatched store of that set. In D1 the slots are handled in program
+order. A load (not an LR) with a valid SSIT entry takes the LFST entry of its
+set as its dependence. A store, SC or AMO with a valid SSIT entry takes the
+LFST entry of its set as its predecessor and then writes its own SQ pointer
+there. An earlier store of the same set in the same group takes precedence
+over the table, so a load behind such a store depends on it. LFST writes from
+slots that were not allocated, or that a flush kills in the D1 cycle, are
+dropped.
+
+6.3 Set-resolved and LFST cleaning
+----------------------------------
+
+A store is set-resolved when its address and data are both valid, and it has
+no predecessor, or its predecessor is no longer an older valid SQ entry, or
+its predecessor is set-resolved. The SQ registers this every cycle, so each
+link of a chain adds one cycle. The stores of one set therefore resolve in
+program order for the loads that wait on them.
+
+An LFST entry counts only while the SQ entry it names is valid, not
+set-resolved, and has the wrap bit that the SQ head implies for that index.
+The same check is used by the D1 lookup in the cycle it is made, and the
+entry is cleared in the next. A dependence is used in the load pipe only
+while the named entry is still an older, valid, unresolved store.
+
+6.4 Training
+------------
+
+A violation trains the SSIT entries of the load's PC and the store's PC. When
+both store pipes find the chosen load, the younger store trains. The
+training runs in the cycles below.
+
+#. Read. The entries of the load and the store are read from SSIT copies 0
+   and 1.
+#. Decide and first write. If neither has a set, the load's entry gets a new
+   set number. If one has a set, the other joins it. If both have sets, the
+   entry with the larger number takes the smaller one. Nothing is written
+   when both already share a set.
+#. Second write, only for a new set, in which the store's entry gets the same
+   number.
+
+Each write cycle writes all four copies. The predictor raises its hold in the
+cycle before the read and before each write, so the registered dispatch ready
+is low and no slot uses the RAM or the D1 logic in those cycles. New set
+numbers come from a counter that wraps at ``LFST_DEPTH``. One training request
+waits while another runs, and a request that arrives while one is waiting is
+dropped.
+
+6.5 Clearing
+------------
+
+Every ``CTRL`` clear period (zero disables it) all SSIT valid bits and every
+LFST entry are cleared in one cycle. Stores that write the LFST in that cycle
+still enter it.
+
+7. Violations and recovery
+==========================
+
+7.1 Search coverage
+-------------------
+
+In S2 each store address is compared with every valid LQ entry that has its
+search-finished flag set and is no older than the store's ``lq_tail``. A
+match needs the same physical doubleword and an overlapping byte mask. A load
+that forwarded from the store itself or from a younger store read the right
+value and is excluded, while a forwarding store that has left the SQ counts
+as older. The loads in L2 of both load pipes are compared as well, because
+they sampled the SQ before the store's address was visible and are not yet
+recorded. Entries that retire or are killed in the same cycle are not
+candidates.
+
+A load that will search the SQ again is left out, because its next search
+finds the store. These are the loads in L2 for which the forwarding unit has
+already decided on a wait (``WAIT_DEP``, ``WAIT_ADDR`` or an older split
+store), and the loads in L3 or L4 whose outcome is a park for a replay. An L3
+outcome is reported early for this (``l3_park_o``) without the L1D response,
+so a load that the L1D will refuse stays a candidate until L4.
+
+The search-finished flag is set at the end of L2 for a translated load. It is
+cleared only when the load will pass through a pipe again, which is when it
+parks with a wait reason other than ``WAIT_MISS`` or ``WAIT_HEAD``, is ready
+at once, or has its miss data dropped. Loads in L3 and L4 that will not
+search again, loads that wait for miss data, and loads that have written back
+are therefore all covered.
+
+7.2 Oldest violator
+-------------------
+
+The matches of both store pipes and the invalidation squashes of Section 9.2
+form one candidate vector, from which the oldest entry is picked in the S2
+cycle. Its ROB id and both SSIT indices are registered and shown as the replay
+request in S3, two cycles after the store address is written. A store's
+completion is shown no earlier than S5, from a registered pick made after its
+S3 mark, so the ROB cannot retire the violating load first.
+
+7.3 Flush and walk-back
+-----------------------
+
+Every flush arrives on the ROB flush port, whether it comes from a replay
+request, an exception or a branch. In the flush cycle every LQ entry and every
+uncommitted SQ entry compares its ROB id with the flush point and is killed
+when ``rob_killed`` is true. Committed SQ entries are never compared, because
+their ROB ids have retired and can have wrapped. The killed vector is
+registered, and in the next cycle each queue moves its tail back to the entry
+where a killed entry follows a live one, which is the oldest killed entry.
+When every entry was killed the tail moves back by the full depth. No entry is
+allocated in the flush cycle or the walk-back cycle. An LFST entry that
+names a killed store stops counting in the next cycle (Section 6.3).
+
+8. Waits and replays
+====================
+
+8.1 Wait reasons
+----------------
+
+A load that cannot finish in the pipe parks in its LQ entry with one wait
+reason of ``ld_wait_e``, and becomes ready when the wake condition in the
+table below holds. The numbers of the reasons and their counters are given in
+the *Interface Specification*, section "Registers". In the table, store *X*
+is older and live when its SQ entry is valid and older than the load's
+``sq_tail``.
+
+================ ==============================================================
+Wait reason      Wake condition
+================ ==============================================================
+``WAIT_DEP``     store *X* is not older and live, or is set-resolved
+``WAIT_ADDR``    store address pulse
+``WAIT_DATA``    store *X* is not older and live, or its data is valid
+``WAIT_SQ``      store *X* is not older and live
+``WAIT_CSB``     the CSB entry is not valid
+``WAIT_BARRIER`` no barrier, or the barrier is younger than the load
+``WAIT_TLB``     DTLB refill pulse
+``WAIT_MSHR``    free-MSHR pulse, or for a blocked entry the owed bit clear
+                 while the L1D is online
+``WAIT_MISS``    miss data for the load's index (Section 8.4)
+``WAIT_HEAD``    the ordering unit marks the entry done
+================ ==============================================================
+
+Every condition except the pulses is a level, evaluated each cycle from
+current state, so a load that parks on a condition that already holds is
+ready in the next cycle.
+
+8.2 Seen bits and the L4 re-test
+--------------------------------
+
+The outcome is chosen from state read in L1 to L3, and the LQ records the
+park only at the end of L4. A wake event in between must not be lost. The
+level conditions are covered because the LQ evaluates them after the park.
+The pulses (DTLB refill, free MSHR, store address written, and the L1D
+coming online) are collected by seen bits that each load pipe starts in L1
+and carries to L4. When the pulse that belongs to the chosen reason was
+seen, up to and including the L4 cycle, the L4 outcome carries ``wake_now``
+and the entry is ready at once.
+
+8.3 Replay select
+-----------------
+
+Each cycle the LQ chooses up to two of the oldest ready entries that are not
+done and not in a pipe, marks them in pipe and registers them as the replays
+of the next cycle. The load issue ready of a pipe is lowered in the cycle in
+which it receives a replay, so issue and replay never collide. Every pass
+through a pipe ends in an L4 outcome unless a flush kills the load.
+
+8.4 Miss data
+-------------
+
+Miss data for an index whose entry waits with ``WAIT_MISS`` is formatted by
+``load_format`` and written back on the late port one cycle later, and the
+entry is done. If the entry's drop flag is set, or an invalidation of its line
+arrives in the same cycle, the entry becomes ready for a replay instead,
+unless it is the load at the ROB head. Miss data for any other index only
+clears the owed bit. A result of the ordering unit takes the late port
+first, and the miss data ready is low, from flops, while the ordering unit
+holds a result.
+
+9. Memory order
+===============
+
+The rules that differ between the builds are listed in the *Interface
+Specification*, section "Memory model". This section describes how they are
+built.
+
+9.1 CSB merge and drain
+-----------------------
+
+In the RVWMO build a store merges into the open entry of its line, of which
+there is at most one, and the second store of a cycle can merge into another
+line's entry. In the RVTSO build only the youngest entry is open, and a store
+merges into it only when the line matches. Both builds send the oldest
+unsent entry, which meets the strict first-in, first-out order of the RVTSO
+build and is one of the orders that the RVWMO build allows.
+
+9.2 Invalidations and evictions
+-------------------------------
+
+An invalidation or eviction is compared with the line of every valid LQ entry
+whose search has finished, except the entry of the load at the ROB head and
+entries that retire or are killed in that cycle. A matching load that has not
+written back (it waits for miss data or is still in a pipe) sets its drop
+flag, so its miss data is dropped and it is replayed. Loads in L2 and L3 are
+also checked by their pipe (Section 3.2). The head load is exempt and uses its
+outstanding miss data, because no older load can observe the order, and
+because a line that is invalidated again and again must not replay it
+forever.
+
+A matching load that has written back, including one that writes back in the
+same cycle, is handled by the build. The RVTSO build makes it a squash
+candidate at once, and the oldest candidate is reported (Section 7.2). The
+RVWMO build marks it. When an older load then reaches L2 with a translated
+address, or writes a result on the late port (miss data or an LR result),
+every younger marked load whose bytes it overlaps becomes a squash candidate.
+That compare uses only the page offset, so a false match can squash a marked
+load without need, which is safe. Only loads are candidates, so an LR, SC or
+AMO that the L1D has performed is never squashed. A matching LR reservation is
+cleared in both builds (Section 9.5).
+
+9.3 Barriers
+------------
+
+Each LQ entry records at allocation whether it is a barrier. A barrier is a
+FENCE whose successor set contains R, a FENCE.TSO, a FENCE.I, and an LR, SC or
+AMO with ``aq``. In the RVTSO build every LR, SC and AMO is a barrier. The LQ
+registers its oldest barrier that is not done, and a load that is younger
+than it in L1 has its L1D request killed, raises no wakeup and parks with
+``WAIT_BARRIER``. A barrier is done when the ordering unit finishes it, which
+for an SC is at its result whether it succeeded or failed.
+
+9.4 Operations at the ROB head
+------------------------------
+
+``hw_lsu_order`` acts on the LQ head and on the oldest uncommitted SQ entry
+when their ROB id equals the ROB head, one operation at a time. The store
+buffers are drained when the SQ holds no committed store and the CSB is empty.
+Each operation is finished when the condition in the table below holds, its
+result is reported as shown, and its LQ and SQ entries are then marked done.
+
+=================== ========================================= ================
+Operation at head   Condition                                 Result
+=================== ========================================= ================
+Any with a fault    none                                      completion with
+                                                              cause, ``tval``
+FENCE.I, FENCE.TSO, drained                                   completion
+FENCE with W in
+predecessors
+Other FENCE         none                                      completion
+LR                  translated, drained, L1D online           late port
+AMO                 SQ entry has address and data, drained,   late port
+                    L1D online
+SC, reserved        as for an AMO                             late port
+SC, not reserved    SQ entry has address and data             late port, 1
+=================== ========================================= ================
+
+An LR, AMO or SC that may reach the L1D is armed first. Head busy rises in
+the arm cycle, the request is shown in the next, and head busy falls once the
+ROB head has moved past the operation. A flush that kills the operation in
+the arm cycle cancels it. For an SC the reservation is checked again in the
+arm cycle, and an SC that has lost it fails locally. The store data is sent as
+written, and the ``aq`` and ``rl`` bits of the request are forced on in the
+RVTSO build.
+
+9.5 Reservation
+---------------
+
+The reservation is set on the line of an LR in the cycle in which the L1D
+accepts the LR request, unless an invalidation of that line arrives in the
+same cycle, so an invalidation before the LR's response still clears it. An
+invalidation of the line, any SC, and a flush that kills the ROB head
+operation clear it. An SC is sent only when the reservation is valid for its
+line in that cycle, and an invalidation in the same cycle is applied first.
+Otherwise the SC fails locally with result 1 and sends no L1D request.
+
+9.6 Misaligned accesses
+-----------------------
+
+A load or store that crosses a doubleword is marked split in L0 or S0. A
+split load parks with ``WAIT_HEAD``, and a split store is not reported
+complete by the SQ. Both are left to the ordering unit, whose execution of
+split accesses as two halves is not built (Section 12). A misaligned LR raises
+``EXC_LOAD_MISALIGNED`` and a misaligned SC or AMO raises
+``EXC_STORE_MISALIGNED``, so an atomic is never split.
+
+10. Flow control and reset
+==========================
+
+Back-pressure runs from the L1D write channel to the CSB output register, then
+to the SQ drain, then to the dispatch ready. Loads never block stores. Every
+wait has a wake event that does not depend on a younger operation, and the
+operation at the ROB head always makes progress, except a split access while
+split accesses are not built (Section 12).
+
+Reset clears every queue, the owed bits, the predictor valid bits and the
+LFST, the training state, the reservation and the counters. The L1D can still
+answer requests made before the reset, so ``hw_lsu_csb`` keeps an online flop
+that is low in reset and goes high in the cycle after ``l1d_idle_i`` is first
+seen high. Until then no load request, write, prefetch or atomic is sent, and
+every miss data transfer and write done response is dropped. A load that
+reaches L3 while the L1D is offline parks with ``WAIT_MSHR`` and is replayed
+when the flop sets.
+
+11. Budgets
+===========
+
+The design is built for the targets in the table below.
+
+========================== ==================================================
+Item                       Target
+========================== ==================================================
+Clock                      400 MHz (2,500 ps) at the ASAP7 slow corner
+Issue port input delay     at most 30% of the cycle, the AGU fills the rest
+                           of L0
+L1D response input delay   at most 50% of the cycle, merge and format fill
+                           the rest of L3
+Deepest search             SQ search stage 2 over 48 entries (44-bit page
+                           compare, priority select) in one cycle
+Load hit, contained        4 cycles from issue to writeback
+forward
+Throughput                 2 loads, 2 store addresses, 2 store data,
+                           4 dispatches, 2 store commits and 1 line write a
+                           cycle, each sustained with no bubble
+Violation report           2 cycles after the store address is written
+Size                       about 33,000 flops and 200,000 cells, above the
+                           40,000 cells that layout takes whole
+========================== ==================================================
+
+12. Build status
+================
+
+The features in the table below are specified but not yet built.
+
+========================== ==================================================
+Feature                    State
+========================== ==================================================
+Split accesses             A load or store that crosses a doubleword is
+                           marked in L0 or S0 and then waits at the ROB head
+                           for good, because the two-half sequence is not
+                           built, so a program that makes such an access
+                           stops there. Until then a split store takes part
+                           in the violation search with its first
+                           doubleword, and younger loads wait behind it
+                           (Section 5.5).
+========================== ==================================================
