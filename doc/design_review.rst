@@ -33,7 +33,7 @@ Microarchitecture Specification*.
      - High
      - The search covers every LQ entry whose search has finished, and the
        loads in L2. Section "Violations and recovery".
-     - Not yet covered (load queue)
+     - ``dv test corner_same_cycle_resolve``
    * - DR-2
      - A wake event between the L1 to L3 read and the L4 park was lost. Store
        data written in the load's L3, or a CSB entry freed after its L1, left

@@ -398,6 +398,11 @@ class tb_l1d;
       invalidations++;
     end
 
+    // An idle channel carries a present line, so a search that ignores the valid is seen
+    if (!inv_valid && present.num() > 0) begin
+      void'(present.last(inv_line));
+    end
+
     idle = fills.size() == 0 && !fill_valid && owed.size() == 0 && writes.size() == 0 && !amo_busy;
   endfunction
 

@@ -178,6 +178,11 @@ class tb_tests extends tb_test_base;
       tb_error("target 1 missed: 1.9 loads and 0.95 stores a cycle");
     run_program(60000);
     drain_and_compare();
+
+    // Nothing aliases and no line is invalidated, so no load may be squashed
+    if (env.rob.replay_requests != 0) begin
+      tb_error($sformatf("%0d replay requests on an unaliased mix", env.rob.replay_requests));
+    end
   endtask
 
   task automatic store_stream(string label, real required);
