@@ -34,6 +34,7 @@ class tb_l1d;
   bit           present           [line_addr_t];
   longint       fetching          [line_addr_t];
   line_addr_t   hot_lines         [          $];
+  line_addr_t   last_load_line;
   int unsigned  mshr_busy;
 
   // Load channel, one request per pipe in L1 and its response in L3
@@ -112,6 +113,7 @@ class tb_l1d;
     amo_rsp_valid    = 1'b0;
     free_pulse       = 1'b0;
     inv_valid        = 1'b0;
+    last_load_line   = '0;
     idle             = 1'b1;
     online           = 1'b0;
     last_flush_cycle = -10;
@@ -173,6 +175,7 @@ class tb_l1d;
     if (tag.kill) return;
     pa           = {tag.ptag, req[p].offset};
     line         = pa[PA_W-1:LINE_OFS_W];
+    last_load_line = line;
     rsp_valid[p] = 1'b1;
     rsp[p]       = '0;
     if (mshr_busy >= cfg.mshr_count) begin
@@ -398,9 +401,9 @@ class tb_l1d;
       invalidations++;
     end
 
-    // An idle channel carries a present line, so a search that ignores the valid is seen
-    if (!inv_valid && present.num() > 0) begin
-      void'(present.last(inv_line));
+    // An idle channel carries the last loaded line, so a search that ignores the valid is seen
+    if (!inv_valid) begin
+      inv_line = last_load_line;
     end
 
     idle = fills.size() == 0 && !fill_valid && owed.size() == 0 && writes.size() == 0 && !amo_busy;
@@ -423,7 +426,7 @@ class tb_l1d;
     d.l1d_amo_rsp_valid = amo_rsp_valid;
     d.l1d_amo_rsp       = amo_rsp_valid ? amo_rsp : '0;
     d.l1d_inv_valid     = inv_valid;
-    d.l1d_inv_line      = inv_valid ? inv_line : '0;
+    d.l1d_inv_line      = inv_line;
   endfunction
 
 endclass
