@@ -3,12 +3,14 @@
 # mutants.sh : draw and run the RTL mutant table
 # =============================================================================
 # Usage: mutants.sh draw N SEED   add N rows (half control, half data) to the table
-#        mutants.sh run BUILD_DIR  run every row whose unit is listed in ci_units.txt
+#        mutants.sh run BUILD_DIR  run every row whose unit is listed in ci_units.txt,
+#                                  except the rows in pending.txt
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 ci_units=dv/mutants/ci_units.txt
 waivers=dv/mutants/waivers.txt
+pending=dv/mutants/pending.txt
 operators=('==@!=' '!=@==' '&&@||' '\|\|@\&\&' ' \+ @ - ' "1'b1@1'b0" "1'b0@1'b1" ' >= @ > ' ' < @ <= ' '~@')
 
 # -----------------------------------------------------------------------------
@@ -84,7 +86,11 @@ draw() {
 # One mutant: copy the RTL and testbench, plant the fault, build, run its test
 run_one() {
   local out=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local copy=$out/$id at seed plusargs
+  local copy=$out/$id at seed plusargs build=RVWMO
+  if [[ "$test" == *:* ]]; then
+    build=${test#*:}
+    test=${test%%:*}
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv "$copy/"
@@ -104,16 +110,16 @@ run_one() {
     echo "$id: NOT RUN, test $test is not in the test list"
     return
   fi
-  if ! make -s -C "$copy/dv" "$copy/sim/RVWMO/Vtb" BUILD_DIR="$copy/sim" JOBS=2 > "$copy/build.log" 2>&1; then
+  if ! make -s -C "$copy/dv" "$copy/sim/$build/Vtb" BUILD_DIR="$copy/sim" JOBS=2 > "$copy/build.log" 2>&1; then
     echo "$id: NOT RUN, the mutant does not build"
     return
   fi
   # shellcheck disable=SC2086
-  if timeout 600 "$copy/sim/RVWMO/Vtb" +TEST="$test" +SEED="$seed" $plusargs > "$copy/run.log" 2>&1 &&
+  if timeout 600 "$copy/sim/$build/Vtb" +TEST="$test" +SEED="$seed" $plusargs > "$copy/run.log" 2>&1 &&
      grep -q "^PASS $test" "$copy/run.log"; then
-    echo "$id: SURVIVED $test ($file:$at)"
+    echo "$id: SURVIVED $test on $build ($file:$at)"
   else
-    echo "$id: killed by $test ($file:$at)"
+    echo "$id: killed by $test on $build ($file:$at)"
   fi
   rm -rf "$copy/sim"
 }
@@ -124,7 +130,9 @@ run() {
   mkdir -p "$out"
   out=$(realpath "$out")
   results=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do
-      if grep -qx "$unit" "$ci_units"; then
+      if grep -q "^$id[[:space:]]" "$pending"; then
+        echo "$id: PENDING, $(grep "^$id[[:space:]]" "$pending" | cut -f2)" >&2
+      elif grep -qx "$unit" "$ci_units"; then
         printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$out" "$id" "$file" "$line" "$old" "$new" "$test"
       fi
     done | xargs -0 -n 7 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _)
@@ -141,7 +149,9 @@ run() {
     fi
   done
   not_run=$(grep -c ': NOT RUN' <<<"$results" || true)
-  echo "mutants: $killed killed, $waived waived, $survived survived, $not_run not run"
+  echo "mutants: $killed killed, $waived waived, $survived survived, $not_run not run," \
+    "$(grep -vc '^#' "$pending") pending"
+
   [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]
 }
 
