@@ -107,6 +107,7 @@ make target named in each row. The target tests are also pass criteria of
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`) |
 | Target 3: store-set squashes and false waits | 1 per 1,000 loads, 2% | not measured | not measured | none yet |
 | Top-level tests | all pass | 38 pass, 4 known | 38 pass, 4 known | `make test` |
+| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 25 killed, 1 waived, 2 pending | | `make mutants` |
 | Murphi message model | no error | 63,231 states, 2 s | 41,034 states, 1 s | `make model` |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 48 s | `make model` |
 
@@ -174,6 +175,6 @@ Each entry below is one known issue, with its reason.
     on the RVWMO build unless a row names RVTSO.
 12. Two-instance litmus tests, Spike traces, coverage, formal proofs and
     layout are not built yet.
-13. `.ci/run` takes about 20 minutes on the 8-core machine it was measured
-    on, over the ten-minute aim, mostly in the mutant builds. It was not
-    measured on a 2-core machine.
+13. `.ci/run` took 13 minutes 45 seconds on the 8-core machine it was
+    measured on, over the ten-minute aim, mostly in the mutant builds. It was
+    not measured on a 2-core machine.
