@@ -150,6 +150,8 @@ module hw_lsu
   csb_insert_t  [CSB_INSERT_W-1:0] csb_insert;
   logic         [CSB_INSERT_W-1:0] csb_accept;
   logic         [CSB_DEPTH-1:0]  csb_valid;
+  logic         [CSB_DEPTH-1:0]  csb_load_wait;
+  logic                          csb_drain;
   logic                          csb_empty;
   logic         [CSB_IDX_W:0]    csb_count;
   logic                          l1d_online;
@@ -232,6 +234,7 @@ module hw_lsu
     .sq_head_i      (sq_head),
     .sq_view_i      (sq_view),
     .csb_valid_i    (csb_valid),
+    .csb_wait_o     (csb_load_wait),
     .st_addr_pulse_i(st_addr_pulse),
     .dtlb_refill_i  (dtlb_refill_i),
     .mshr_free_i    (l1d_mshr_free_i),
@@ -313,6 +316,8 @@ module hw_lsu
     .search1_i         (csb_search),
     .search2_i         (ld_l2),
     .result_o          (csb_result),
+    .load_wait_i       (csb_load_wait),
+    .drain_req_i       (csb_drain),
     .valid_o           (csb_valid),
     .empty_o           (csb_empty),
     .count_o           (csb_count),
@@ -429,6 +434,7 @@ module hw_lsu
     .sq_head_done_o       (sq_head_done),
     .sq_committed_empty_i (sq_committed_empty),
     .csb_empty_i          (csb_empty),
+    .csb_drain_o          (csb_drain),
     .l1d_online_i         (l1d_online),
     .inv_valid_i          (l1d_inv_valid_i),
     .inv_line_i           (l1d_inv_line_i),

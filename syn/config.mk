@@ -28,6 +28,10 @@ export SYNTH_HDL_FRONTEND    = slang
 export SYNTH_ARGS            = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 
+# The units stay separate modules, so that the report counts cells per unit
+export SYNTH_KEEP_MODULES    = hw_lsu_dispatch hw_lsu_ssp hw_lsu_lq hw_lsu_sq hw_lsu_fwd \
+                               hw_lsu_csb hw_lsu_ld_pipe hw_lsu_st_pipe hw_lsu_order hw_lsu_csr
+
 # Adders go through the Kogge-Stone map of the flow. Full-adder extraction is
 # left out because it is slow on a design of this size.
 export ADDER_MAP_FILE        =

@@ -61,7 +61,7 @@ class tb_review_tests extends tb_test_base;
     rng       = new(seed, 98);
   endfunction
 
-  function bit handles(string test);
+  virtual function bit handles(string test);
     case (test)
       "review_amo_retire",
       "review_refill_in_l2",
@@ -90,7 +90,7 @@ class tb_review_tests extends tb_test_base;
     endcase
   endfunction
 
-  task automatic run_named(string test);
+  virtual task automatic run_named(string test);
     case (test)
       "review_amo_retire":         review_amo_retire();
       "review_refill_in_l2":       review_refill_in_l2();

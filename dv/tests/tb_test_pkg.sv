@@ -9,6 +9,8 @@ package tb_test_pkg;
 
   `include "tb_test_base.svh"
   `include "tb_review_tests.svh"
+  `include "tb_disamb_tests.svh"
+  `include "tb_csb_tests.svh"
   `include "tb_tests.svh"
 
 endpackage

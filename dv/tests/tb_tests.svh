@@ -34,15 +34,26 @@ class tb_tests extends tb_test_base;
       "dr11_store_miss":      dr11_store_miss();
       "dr13_line_writes":     dr13_line_writes();
       "crossing":             crossing();
-      default: begin
-        tb_review_tests review = new(this);
-        if (review.handles(name)) review.run_named(name);
-        else tb_error($sformatf("unknown test '%s'", name));
-      end
+      default: run_directed();
     endcase
     if (env != null) env.report();
     if (tb_errors == 0) $display("PASS %s %s", name, build_name());
     else $display("FAIL %s %s (%0d errors)", name, build_name(), tb_errors);
+  endtask
+
+  // Directed tests live in one class per area
+  task automatic run_directed();
+    tb_review_tests review   = new(this);
+    tb_disamb_tests disamb   = new(this);
+    tb_csb_tests    csb      = new(this);
+    tb_review_tests areas[$] = '{review, disamb, csb};
+    foreach (areas[a]) begin
+      if (areas[a].handles(name)) begin
+        areas[a].run_named(name);
+        return;
+      end
+    end
+    tb_error($sformatf("unknown test '%s'", name));
   endtask
 
   // ===========================================================================

@@ -21,6 +21,10 @@ module hw_lsu_csb
   input  ld_l2_t       [LD_PIPES-1:0] search2_i,
   output csb_result_t  [LD_PIPES-1:0] result_o,
 
+  // Hold-back ends
+  input logic [CSB_DEPTH-1:0] load_wait_i,
+  input logic                 drain_req_i,
+
   // Occupancy
   output logic [CSB_DEPTH-1:0] valid_o,
   output logic                 empty_o,

@@ -41,7 +41,8 @@ module hw_lsu_lq
     // Wake sources
     input sq_ptr_t                  sq_head_i,
     input sq_view_t [ SQ_DEPTH-1:0] sq_view_i,
-    input logic     [CSB_DEPTH-1:0] csb_valid_i,
+    input  logic     [CSB_DEPTH-1:0] csb_valid_i,
+    output logic     [CSB_DEPTH-1:0] csb_wait_o,
     input logic                     st_addr_pulse_i,
     input logic                     dtlb_refill_i,
     input logic                     mshr_free_i,
@@ -271,6 +272,32 @@ module hw_lsu_lq
   end
 
   assign owed_o = owed_q;
+
+  // ===========================================================================
+  // CSB entries that parked loads wait for
+  // ===========================================================================
+
+  logic [CSB_DEPTH-1:0] csb_wait_d;
+  logic [CSB_DEPTH-1:0] csb_wait_q;
+
+  always_comb begin
+    csb_wait_d = '0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      if (valid_q[i] && !done_q[i] && !in_pipe_q[i] && (wait_q[i] == WAIT_CSB)) begin
+        csb_wait_d[wait_csb_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csb_wait_q <= '0;
+    end else begin
+      csb_wait_q <= csb_wait_d;
+    end
+  end
+
+  assign csb_wait_o = csb_wait_q;
 
   // ===========================================================================
   // Searches

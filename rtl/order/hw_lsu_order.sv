@@ -22,6 +22,7 @@ module hw_lsu_order
     output logic     sq_head_done_o,
     input  logic     sq_committed_empty_i,
     input  logic     csb_empty_i,
+    output logic     csb_drain_o,
 
     input logic       l1d_online_i,
     input logic       inv_valid_i,
@@ -139,6 +140,20 @@ module hw_lsu_order
   // falls behind the new head and would look killed
   assign op_killed = head_flushed && (op_q.rob_id == rob_head_id_i);
   assign drained = sq_committed_empty_i && csb_empty_i;
+
+  // A head operation that waits for the drain ends the CSB hold-back
+  logic csb_drain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csb_drain_q <= 1'b0;
+    end else begin
+      csb_drain_q <= lq_at_head && !lq_head_i.exc && !csb_empty_i
+                  && ((lq_fence && fence_drain) || (lq_head_i.op == OP_LR) || lq_atomic_sq);
+    end
+  end
+
+  assign csb_drain_o = csb_drain_q;
 
   // Pages hold the physical page number once translated
   assign lq_paddr = {lq_head_i.page[PPN_W-1:0], lq_head_i.offset};
