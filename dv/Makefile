@@ -28,7 +28,12 @@ VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
 
 .PHONY: build test clean
 
-build: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb)
+# Unit testbenches add their binaries to UNIT_BINS. A test named unit/test in
+# the test list runs the binary of that unit.
+UNIT_BINS :=
+include $(wildcard unit/*/unit.mk)
+
+build: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb) $(UNIT_BINS)
 
 $(BUILD_DIR)/%/Vtb: $(TB_DEPS) $(RTL_FILES) $(RTL_LIST) Makefile
 	@mkdir -p $(BUILD_DIR)/$*

@@ -15,15 +15,21 @@ logs=$build_dir/logs
 mkdir -p "$logs"
 
 # One simulation, its verdict taken from the PASS line of its log
+# A name unit/test runs the unit testbench of that unit
 run_one() {
   local build=$1 name=$2 seed=$3
   shift 3
-  local log=$logs/${name}.${build}.log
+  local log=$logs/${name//\//.}.${build}.log
+  local binary=$build_dir/$build/Vtb test=$name
+  if [[ "$name" == */* ]]; then
+    binary=$build_dir/unit_${name%%/*}/$build/Vtb
+    test=${name#*/}
+  fi
   local start=$SECONDS
-  timeout "$timeout_s" "$build_dir/$build/Vtb" +TEST="$name" +SEED="$seed" "$@" > "$log" 2>&1
+  timeout "$timeout_s" "$binary" +TEST="$test" +SEED="$seed" "$@" > "$log" 2>&1
   local rc=$?
   local verdict=FAIL
-  if [ $rc -eq 0 ] && grep -q "^PASS $name $build" "$log"; then
+  if [ $rc -eq 0 ] && grep -q "^PASS $test $build" "$log"; then
     verdict=PASS
   fi
   printf '%s %s %s %ds\n' "$verdict" "$name" "$build" $((SECONDS - start)) > "$log.result"
@@ -36,7 +42,7 @@ jobs_file=$logs/jobs
 : > "$jobs_file"
 for build in "${builds[@]}"; do
   grep -v '^[[:space:]]*$' "$test_list" | while read -r name seed extra; do
-    rm -f "$logs/$name.$build.log.result"
+    rm -f "$logs/${name//\//.}.$build.log.result"
     echo "$build $name $seed${extra:+ $extra}" >> "$jobs_file"
   done
 done
@@ -46,14 +52,15 @@ passed=0
 failed=0
 known=0
 while read -r build name seed extra; do
-  result_file=$logs/$name.$build.log.result
+  log=$logs/${name//\//.}.$build.log
+  result_file=$log.result
   if [ -f "$result_file" ]; then
     read -r verdict _ _ seconds < "$result_file"
   else
     verdict=FAIL
     seconds=-
   fi
-  grep -E "^(target|distinct-line|write-miss)" "$logs/$name.$build.log" 2>/dev/null | sed 's/^/      /'
+  grep -E "^(target|distinct-line|write-miss)" "$log" 2>/dev/null | sed 's/^/      /'
   reason=$(awk -v t="$name" -v b="$build" '$1 == t || $1 == t ":" b { $1 = ""; sub(/^ /, ""); print; exit }' "$known_list")
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
