@@ -29,6 +29,7 @@ class tb_lq_env;
   bit              auto_pulses   = 1;
   bit              auto_csb      = 1;
   bit              squash_flush  = 1;
+  bit              store_search_needed = 1;
   bit              draining;
   bit              trace;
 
@@ -39,6 +40,7 @@ class tb_lq_env;
   lq_entry_t           ent        [LQ_DEPTH];
   longint              kill_cycle [LQ_DEPTH];
   longint              drop_cycle [LQ_DEPTH];
+  longint              mark_cycle [LQ_DEPTH];
   lq_ptr_t             m_head;
   lq_ptr_t             m_tail;
   logic [LQ_DEPTH-1:0] m_owed;
@@ -144,6 +146,7 @@ class tb_lq_env;
   longint              replay_cycle [$];
   lq_ptr_t             replay_seen  [$];
   vaddr_t              alloc_va     [$];
+  rob_op_t             alloc_log    [$];
 
   // Coverage counts
   int unsigned         n_alloc, n_retire, n_flush, n_violation, n_inv_squash, n_fill_wb;
@@ -176,6 +179,7 @@ class tb_lq_env;
       ent[i]        = empty_entry();
       kill_cycle[i] = -10;
       drop_cycle[i] = -10;
+      mark_cycle[i] = -10;
       forced[i].delete();
       fill_release[i] = 1'b0;
     end
@@ -386,6 +390,7 @@ class tb_lq_env;
     drive();
     #0.5ns;
     check_comb_outputs();
+    check_squash();
     compute_cands();
     update();
     if (trace) trace_cands();
@@ -487,15 +492,35 @@ class tb_lq_env;
                       vif.head_view.at_head, hv_now.valid, hv_now.lq_ptr, hv_now.at_head));
 
     resolve_maybe_fills();
-    check_squash();
     check_replays();
   endfunction
 
   // Replay request against the candidates of the previous cycle
+  // The request may depend on this cycle's flush and L1D response, so the
+  // candidates of the previous cycle are settled here first
+  function void settle_cands();
+    logic     done;
+    ld_wait_e reason;
+    logic     wake_now;
+    int       p;
+    int       s;
+    for (int k = 0; k < cands.size(); k++) begin
+      if (d_flush && rob_killed(cands[k].rob_id, d_flush_id, d_rob_head)) cands[k].must = 1'b0;
+      p = cands[k].src_pipe;
+      s = cands[k].src_stage + 1;
+      if (p < 0 || s > 4 || !cands[k].must) continue;
+      if (!pipe[p][s].valid || pipe[p][s].ptr != cands[k].ptr) continue;
+      outcome(pipe[p][s], done, reason, wake_now);
+      if (!done && reason != WAIT_MISS) cands[k].must = 1'b0;
+    end
+  endfunction
+
   function void check_squash();
     lq_squash_t sq_out = vif.squash;
     int         chosen = -1;
     int         idx;
+
+    settle_cands();
 
     if (sq_out.valid) begin
       if (trace) $display("%0d: squash rob %0h violation %b", cycle, sq_out.rob_id, sq_out.violation);
@@ -556,8 +581,8 @@ class tb_lq_env;
                    && age(ent[find_rob(sq_out.rob_id)].ptr) <= age(obligs[k].ptr)) begin
         obligs.delete(k);
       end else if (cycle >= obligs[k].deadline) begin
-        error($sformatf("no replay request for marked load %0h after a late-port result",
-                        obligs[k].rob_id));
+        error($sformatf("no replay request for marked load %0h after a late-port result%s",
+                        obligs[k].rob_id, obligs[k].fresh_mark ? ", marked in the cycle of that result" : ""));
         obligs.delete(k);
       end
     end
@@ -741,9 +766,11 @@ class tb_lq_env;
       if (ent[idx].state != ST_DONE || ent[idx].done_cycle + 1 > cycle) return 1'b0;
       if (ent[idx].squash_seen) return 1'b0;
     end
-    if (rob[k].has_sq && !rob[k].has_lq) begin
+    if (rob[k].has_sq && !rob[k].has_lq && sq_holds(rob[k].sq_ptr)) begin
       idx = int'(rob[k].sq_ptr.idx);
-      if (!sq[idx].searched || sq[idx].search_cycle + 3 > cycle || !sq[idx].data_valid) return 1'b0;
+      if (!sq[idx].data_valid) return 1'b0;
+      if (store_search_needed && (!sq[idx].searched || sq[idx].search_cycle + 3 > cycle)) return 1'b0;
+      if (sq[idx].searched && sq[idx].search_cycle + 3 > cycle) return 1'b0;
     end
     if (!rob[k].has_lq && !rob[k].has_sq && rob[k].ready_cycle > cycle) return 1'b0;
     return 1'b1;
@@ -815,6 +842,8 @@ class tb_lq_env;
       if (sq[i].addr_valid && sq[i].data_valid && !sq[i].set_resolved && rng.chance(knobs.sq_resolve))
         sq[i].set_resolved = 1'b1;
     end
+    for (int n = 0; n < SQ_DEPTH && sq_head_q != sq_tail_q && !sq[sq_head_q.idx].valid; n++)
+      sq_head_q = sq_ptr_add(sq_head_q, 1);
     for (int n = 0; n < 2; n++) begin
       if (sq[sq_head_q.idx].valid && sq[sq_head_q.idx].committed && rng.chance(knobs.sq_leave)) begin
         sq[sq_head_q.idx].valid = 1'b0;
@@ -1061,6 +1090,7 @@ class tb_lq_env;
              has_sq: d_alloc[s].sq_we, sq_ptr: d_alloc[s].sq_ptr, ready_cycle: 0};
       rob.push_back(op);
       alloc_va.push_back(va);
+      alloc_log.push_back(op);
       if (d_alloc[s].lq_we) begin
         ent[d_alloc[s].lq_ptr.idx].vaddr = va;
       end
@@ -1141,7 +1171,7 @@ class tb_lq_env;
   function automatic void pick_store_address(int store, output dw_addr_t dw, output byte_mask_t mask);
     vaddr_t va = random_va(mem_size_e'(rng.range(0, 3)));
     dw   = {translate(va[63:12]), va[11:3]};
-    mask = dword_mask(va[2:0], SIZE_B) | 8'(rng.range(0, 255));
+    mask = bytes_of(va[2:0], SIZE_B) | 8'(rng.range(0, 255));
     if (rng.chance(knobs.store_hit)) begin
       int start = rng.range(0, LQ_DEPTH - 1);
       for (int n = 0; n < LQ_DEPTH; n++) begin
@@ -1215,7 +1245,7 @@ class tb_lq_env;
     end
     if (plan.kind == PLAN_HIT || plan.kind == PLAN_MISS || plan.kind == PLAN_REFUSE)
       plan.l3_report = rng.chance(knobs.blocked_early);
-    plan.also_miss = rng.chance(15);
+    plan.also_miss = rng.chance(knobs.also_miss);
     return plan;
   endfunction
 
@@ -1310,7 +1340,7 @@ class tb_lq_env;
         ps.translated = ps.plan.kind != PLAN_TLB && ps.plan.kind != PLAN_FAULT;
         ps.ppn        = translate(ent[idx].vaddr[63:12]);
         ps.offset     = ent[idx].vaddr[11:0];
-        ps.mask       = dword_mask(ent[idx].vaddr[2:0], ent[idx].slot.size);
+        ps.mask       = bytes_of(ent[idx].vaddr[2:0], ent[idx].slot.size);
         ent[idx].state = ST_PIPE;
         if (ps.replay) n_replay++;
       end
@@ -1495,7 +1525,7 @@ class tb_lq_env;
   // ===========================================================================
 
   function void add_cand(int idx, logic must, logic from_store, logic from_inv, sq_ptr_t store,
-                         ssit_idx_t store_ssit);
+                         ssit_idx_t store_ssit, int src_pipe = -1, int src_stage = 0);
     for (int k = 0; k < cands.size(); k++) begin
       if (cands[k].ptr == ent[idx].ptr) begin
         cands[k].must |= must;
@@ -1512,7 +1542,8 @@ class tb_lq_env;
     end
     cands.push_back('{ptr: ent[idx].ptr, rob_id: ent[idx].slot.rob_id, must: must,
                       from_store: from_store, from_inv: from_inv, store_ptr: store,
-                      store_ssit: store_ssit, load_ssit: ent[idx].ssit});
+                      store_ssit: store_ssit, load_ssit: ent[idx].ssit, src_pipe: src_pipe,
+                      src_stage: src_stage});
   endfunction
 
   // Stage of the entry in a pipe this cycle, -1 when in none
@@ -1548,28 +1579,37 @@ class tb_lq_env;
         st_search_t srch = d_search[s];
         if (!srch.valid || lq_age(ent[i].ptr, m_head) < lq_age(srch.lq_tail, m_head)) continue;
         if (entry_dw(i) != srch.dw_addr || (ent[i].mask & srch.mask) == '0) continue;
+        // A load that parks after L2 or waits for the ROB head is a
+        // candidate under the rule of the current RTL and is dropped under
+        // the rule that replaces it, so either outcome is accepted for it.
+        // LRs never take data from the search.
+        must = ent[i].slot.op == OP_LOAD;
         if (stage == 2) begin
-          if (pipe[p][2].translated && !vif.l2_wait[p])
-            add_cand(i, 1'b1, 1'b1, 1'b0, srch.sq_ptr, srch.ssit_idx);
+          if (pipe[p][2].translated && !vif.l2_wait[p]) begin
+            outcome(pipe[p][2], done, reason, wake_now);
+            add_cand(i, must && (done || reason == WAIT_MISS), 1'b1, 1'b0, srch.sq_ptr,
+                     srch.ssit_idx, p, 2);
+          end
           continue;
         end
         if (!ent[i].search_finished) continue;
-        must = 1'b1;
         if (stage == 3) begin
           if (vif.l3_park[p].valid) continue;
           outcome(pipe[p][3], done, reason, wake_now);
+          if (!done && reason != WAIT_MISS) must = 1'b0;
           if (pipe[p][3].plan.kind == PLAN_FWD_SQ && sq_holds(pipe[p][3].plan.fwd_sq)
               && sqa(pipe[p][3].plan.fwd_sq) >= sqa(srch.sq_ptr)) must = 1'b0;
         end
         if (stage == 4) begin
           outcome(pipe[p][4], done, reason, wake_now);
           if (!done && reason != WAIT_MISS && reason != WAIT_HEAD) continue;
+          if (!done && reason == WAIT_HEAD) must = 1'b0;
           if (done && pipe[p][4].plan.kind == PLAN_FWD_SQ && sq_holds(pipe[p][4].plan.fwd_sq)
               && sqa(pipe[p][4].plan.fwd_sq) >= sqa(srch.sq_ptr)) must = 1'b0;
         end
         if (ent[i].state == ST_DONE && ent[i].fwd_valid && sq_holds(ent[i].fwd_sq)
             && sqa(ent[i].fwd_sq) >= sqa(srch.sq_ptr)) continue;
-        add_cand(i, must, 1'b1, 1'b0, srch.sq_ptr, srch.ssit_idx);
+        add_cand(i, must, 1'b1, 1'b0, srch.sq_ptr, srch.ssit_idx, stage == 3 ? p : -1, stage);
       end
 
       // Invalidation of a written-back load
@@ -1590,7 +1630,11 @@ class tb_lq_env;
           if (lq_age(ent[i].ptr, m_head) <= lq_age(pipe[q][2].ptr, m_head)) continue;
           if (ent[i].vaddr[11:3] != pipe[q][2].offset[11:3] || (ent[i].mask & pipe[q][2].mask) == '0)
             continue;
-          add_cand(i, pipe[q][2].op == OP_LOAD, 1'b0, 1'b1, '0, '0);
+
+          // A load of another page matches the page-offset compare of the
+          // current RTL and misses the physical compare that replaces it
+          add_cand(i, pipe[q][2].op == OP_LOAD && entry_dw(i) == {pipe[q][2].ppn, pipe[q][2].offset[11:3]},
+                   1'b0, 1'b1, '0, '0);
         end
       end
     end
@@ -1610,7 +1654,9 @@ class tb_lq_env;
       if (ent[i].vaddr[11:3] != ent[writer].vaddr[11:3] || (ent[i].mask & ent[writer].mask) == '0)
         continue;
       add_cand(i, 1'b0, 1'b0, 1'b1, '0, '0);
-      obligs.push_back('{ptr: ent[i].ptr, rob_id: ent[i].slot.rob_id, deadline: deadline});
+      if (entry_dw(i) != entry_dw(writer)) continue;
+      obligs.push_back('{ptr: ent[i].ptr, rob_id: ent[i].slot.rob_id, deadline: deadline,
+                         fresh_mark: mark_cycle[i] >= deadline - 2});
     end
   endfunction
 
@@ -1673,6 +1719,7 @@ class tb_lq_env;
             if (trace) $display("%0d: entry %0d rob %0h marked, offset %0h mask %0h", cycle, i,
                                 ent[i].slot.rob_id, ent[i].vaddr[11:0], ent[i].mask);
             ent[i].marked = 1'b1;
+            mark_cycle[i] = cycle;
             n_marks++;
           end
         end else begin
@@ -1756,7 +1803,7 @@ class tb_lq_env;
         wb_t  wb;
         wb.pdst   = ent[idx].slot.pdst;
         wb.rob_id = ent[idx].slot.rob_id;
-        wb.data   = load_format(fill_cur.data, ent[idx].vaddr[2:0], ent[idx].slot.size,
+        wb.data   = format_load(fill_cur.data, ent[idx].vaddr[2:0], ent[idx].slot.size,
                                 ent[idx].slot.is_unsigned);
         if (!head_load && (ent[idx].drop == DROP_YES || inv_now)) begin
           ent[idx].reason          = WAIT_NONE;
@@ -1806,7 +1853,7 @@ class tb_lq_env;
         ent[op.lq_ptr.idx].state = ST_FREE;
         n_retire++;
       end
-      if (op.has_sq) sq[op.sq_ptr.idx].committed = 1'b1;
+      if (op.has_sq && sq_holds(op.sq_ptr)) sq[op.sq_ptr.idx].committed = 1'b1;
       last_progress = cycle;
     end
     m_head = lq_ptr_add(m_head, d_retire);
@@ -1882,7 +1929,7 @@ class tb_lq_env;
       ent[idx].dep_sq          = '0;
       ent[idx].alloc_cycle     = cycle;
       ent[idx].ppn             = translate(ent[idx].vaddr[63:12]);
-      ent[idx].mask            = dword_mask(ent[idx].vaddr[2:0], a.slot.size);
+      ent[idx].mask            = bytes_of(ent[idx].vaddr[2:0], a.slot.size);
       ent[idx].translated      = 1'b0;
       ent[idx].addr_known      = 1'b0;
       ent[idx].page            = '0;
@@ -1907,6 +1954,39 @@ class tb_lq_env;
   endfunction
 
   // ===========================================================================
+  // Directed mode
+  // ===========================================================================
+
+  // Every source waits for the test, except retirement and the ordering unit
+  function void quiet();
+    auto_dispatch = 1'b0;
+    auto_issue    = 1'b0;
+    auto_flush    = 1'b0;
+    auto_inv      = 1'b0;
+    auto_store    = 1'b0;
+    auto_fill     = 1'b0;
+    auto_pulses   = 1'b0;
+    auto_csb      = 1'b0;
+    knobs.sq_data    = 0;
+    knobs.sq_resolve = 0;
+    knobs.sq_leave   = 100;
+    store_search_needed = 1'b0;
+    knobs.late_busy  = 0;
+    knobs.csb_set    = 0;
+    knobs.csb_clear  = 0;
+    knobs.w_miss     = 0;
+    knobs.w_refuse   = 0;
+    knobs.w_fwd_sq   = 0;
+    knobs.w_fwd_csb  = 0;
+    knobs.w_wait     = 0;
+    knobs.w_tlb      = 0;
+    knobs.w_fault    = 0;
+    knobs.also_miss  = 0;
+    knobs.fill_min   = 2;
+    knobs.fill_max   = 2;
+  endfunction
+
+  // ===========================================================================
   // End of a test
   // ===========================================================================
 
@@ -1914,6 +1994,12 @@ class tb_lq_env;
   task automatic drain(int unsigned limit);
     longint start = cycle;
     draining = 1'b1;
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      sq[i].data_valid   = sq[i].valid;
+      sq[i].set_resolved = sq[i].valid;
+    end
+    csb_bits = '0;
+    auto_order = 1'b1;
     while ((rob.size() != 0 || lq_age(m_tail, m_head) != 0) && cycle - start < longint'(limit)) step();
     cycles(8);
     draining = 1'b0;

@@ -9,5 +9,6 @@ package tb_lq_pkg;
   `include "tb_lq_types.svh"
   `include "tb_lq_env.svh"
   `include "tb_lq_tests.svh"
+  `include "tb_lq_directed.svh"
 
 endpackage

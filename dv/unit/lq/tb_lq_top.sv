@@ -74,7 +74,7 @@ module tb_lq_top
   // ===========================================================================
 
   initial begin
-    tb_lq_tests tests;
+    tb_lq_directed tests;
     string      name;
     int unsigned seed;
 

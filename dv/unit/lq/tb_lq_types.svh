@@ -153,6 +153,8 @@ typedef struct {
   sq_ptr_t    store_ptr;
   ssit_idx_t  store_ssit;
   ssit_idx_t  load_ssit;
+  int         src_pipe;
+  int         src_stage;
 } cand_t;
 
 // Late-port result expected in a window of cycles
@@ -170,6 +172,7 @@ typedef struct {
   lq_ptr_t    ptr;
   rob_id_t    rob_id;
   longint     deadline;
+  logic       fresh_mark;
 } oblig_t;
 
 typedef struct {
@@ -190,6 +193,27 @@ endfunction
 function automatic lq_entry_t empty_entry();
   return '{state: ST_FREE, reason: WAIT_NONE, drop: DROP_NO, cause: EXC_LOAD_MISALIGNED,
            slot: '0, default: '0};
+endfunction
+
+// Expected values are formed here rather than by the package helpers that
+// the design uses
+function automatic xdata_t format_load(xdata_t dword, logic [2:0] ofs, mem_size_e size,
+                                      logic is_unsigned);
+  int unsigned bytes = 1 << int'(size);
+  xdata_t      value = '0;
+  for (int b = 0; b < 8; b++) begin
+    if (b < bytes) value[8*b+:8] = dword[8*(int'(ofs)+b)+:8];
+    else if (!is_unsigned && value[8*bytes-1]) value[8*b+:8] = 8'hff;
+  end
+  return value;
+endfunction
+
+function automatic byte_mask_t bytes_of(logic [2:0] ofs, mem_size_e size);
+  byte_mask_t mask = '0;
+  for (int b = 0; b < (1 << int'(size)); b++) begin
+    if (int'(ofs) + b < 8) mask[int'(ofs)+b] = 1'b1;
+  end
+  return mask;
 endfunction
 
 // xorshift64*, one per testbench
@@ -268,5 +292,5 @@ class tb_lq_knobs;
   int unsigned late_busy     = 3;
   int unsigned blocked_early = 50;
   int unsigned online_delay  = 6;
-  int unsigned stale_fills   = 0;
+  int unsigned also_miss     = 15;
 endclass
