@@ -147,8 +147,8 @@ class tb_lq_directed extends tb_lq_tests;
   // Store violation search
   // ===========================================================================
 
-  // Both store pipes resolve in one cycle; the oldest match is reported and
-  // the younger store trains when both stores find that load
+  // Both store pipes resolve in one cycle. The oldest match is reported, and
+  // the younger store trains when both stores find that load.
   task automatic violation_oldest();
     int     s0, s1, older, a, b, c, d;
     longint t;
@@ -254,7 +254,8 @@ class tb_lq_directed extends tb_lq_tests;
   endtask
 
   // Loads found in every stage after L1 (DR-1), and the loads left out
-  // because they will search the SQ again
+  // because they will search the SQ again. Loads that park after L2 and LRs
+  // are covered by violation_parking_loads.
   task automatic violation_in_flight();
     in_flight_case("written back", 0, plan(PLAN_HIT), 1'b1);
     in_flight_case("waiting for miss data", 0, plan(PLAN_MISS), 1'b1);
@@ -262,8 +263,6 @@ class tb_lq_directed extends tb_lq_tests;
     in_flight_case("in L3 with a hit", 3, plan(PLAN_HIT), 1'b1);
     in_flight_case("in L2 with a hit", 2, plan(PLAN_HIT), 1'b1);
     in_flight_case("in L4 with a miss", 4, plan(PLAN_MISS), 1'b1);
-    in_flight_case("in L3, refused later", 3, plan(PLAN_REFUSE), 1'b1);
-    in_flight_case("parked for the ROB head", 0, plan(PLAN_HEAD), 1'b1);
     in_flight_case("in L2 with a dependence wait", 2, plan(PLAN_WAIT, WAIT_DEP), 1'b0);
     in_flight_case("in L3 with a data wait", 3, plan(PLAN_WAIT, WAIT_DATA), 1'b0);
     in_flight_case("in L4 with a partial overlap", 4, plan(PLAN_WAIT, WAIT_SQ), 1'b0);
@@ -283,7 +282,7 @@ class tb_lq_directed extends tb_lq_tests;
     env.csb_bits[3]  = 1'b1;
     x = add(OP_LOAD, addr(2, 0, 0));
     s = add(OP_STORE);
-    l = add(how.kind == PLAN_HEAD ? OP_LR : OP_LOAD, addr(2, 0, 0));
+    l = add(OP_LOAD, addr(2, 0, 0));
     dispatch();
     issue_wait(x, 0, plan(PLAN_HIT), ST_DONE);
     if (how.kind == PLAN_WAIT && how.reason != WAIT_CSB) how.wait_sq = sqp(s);
@@ -525,7 +524,7 @@ class tb_lq_directed extends tb_lq_tests;
     env.drain(300);
   endtask
 
-  // Miss data writes back on the late port; a head park never replays
+  // Miss data, and a park for the ROB head
   task automatic wake_miss_and_head();
     int     h, r, l;
     longint l0;
@@ -706,8 +705,7 @@ class tb_lq_directed extends tb_lq_tests;
     env.drain(300);
   endtask
 
-  // RVTSO squashes the oldest; RVWMO marks and squashes on an older
-  // overlapping load
+  // Written-back loads after an invalidation, per build
   task automatic inv_written_back();
     int     h, o1, o2, a, b;
     longint t;
@@ -873,7 +871,7 @@ class tb_lq_directed extends tb_lq_tests;
     release_fill(l);
     t = env.cycle;
 
-    // The result is granted at once; the ROB head is the load, so no done mark follows
+    // The result is granted at once. The ROB head is the load, so no done mark follows.
     env.step();
     env.order_state = 0;
     env.order_req   = '0;

@@ -103,7 +103,6 @@ class tb_lq_env;
   rob_id_t             d_rob_head;
   int unsigned         d_retire;
   int unsigned         d_retire_ops;
-  int unsigned         d_retire_sq;
   logic [LQ_DEPTH-1:0] d_retiring;
   logic [LQ_DEPTH-1:0] d_killed;
   disp_alloc_t         d_alloc    [DISP_WIDTH];
@@ -145,13 +144,11 @@ class tb_lq_env;
   wb_t                 late_seen    [$];
   longint              replay_cycle [$];
   lq_ptr_t             replay_seen  [$];
-  vaddr_t              alloc_va     [$];
   rob_op_t             alloc_log    [$];
 
   // Coverage counts
   int unsigned         n_alloc, n_retire, n_flush, n_violation, n_inv_squash, n_fill_wb;
   int unsigned         n_fill_drop, n_replay, n_parks, n_inv, n_marks, n_drops;
-  int unsigned         n_reason     [16];
 
   function new(virtual tb_lq_if vif, mem_model_e mem_model, int unsigned seed);
     this.vif       = vif;
@@ -350,7 +347,7 @@ class tb_lq_env;
     return dut.valid === exp.valid && (!exp.valid || dut.lq_ptr === exp.lq_ptr);
   endfunction
 
-  // Fields that the specification fixes for the head entry
+  // Head entry fields with a fixed value
   function automatic logic head_match(lq_head_t dut, lq_head_t exp, int idx);
     if (dut.valid != exp.valid) return 1'b0;
     if (!exp.valid) return 1'b1;
@@ -798,7 +795,6 @@ class tb_lq_env;
     end
     d_retire     = n_lq;
     d_retire_ops = k;
-    d_retire_sq  = n_sq;
   endfunction
 
   // ===========================================================================
@@ -1089,7 +1085,6 @@ class tb_lq_env;
       op = '{rob_id: slot.rob_id, has_lq: d_alloc[s].lq_we, lq_ptr: d_alloc[s].lq_ptr,
              has_sq: d_alloc[s].sq_we, sq_ptr: d_alloc[s].sq_ptr, ready_cycle: 0};
       rob.push_back(op);
-      alloc_va.push_back(va);
       alloc_log.push_back(op);
       if (d_alloc[s].lq_we) begin
         ent[d_alloc[s].lq_ptr.idx].vaddr = va;
@@ -1695,7 +1690,10 @@ class tb_lq_env;
     logic     any_kill;
     logic [LQ_DEPTH-1:0] owed_next = m_owed;
 
-    // Wake conditions of loads parked in earlier cycles
+    // Wake conditions of loads parked in earlier cycles. The replay must
+    // follow within three cycles of the event, four behind the registered
+    // barrier. That is one cycle more than a ready entry in the next cycle
+    // gives, so the latency itself is left to wake_level_latency.
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (!live(i) || ent[i].state != ST_PARK || ent[i].park_cycle >= cycle) continue;
       if (ent[i].maybe_fill >= 0) continue;
@@ -1757,7 +1755,6 @@ class tb_lq_env;
         last_progress       = cycle;
       end else begin
         n_parks++;
-        n_reason[reason]++;
         if (trace) $display("%0d: entry %0d parks with %s, wake now %b", cycle, idx, reason.name(), wake_now);
         ent[idx].state      = ST_PARK;
         ent[idx].reason     = reason;

@@ -42,7 +42,7 @@ typedef struct {
   exc_cause_e cause;
 } plan_t;
 
-// One LQ entry as the specification describes it
+// One LQ entry
 typedef struct {
   lq_state_e  state;
   lq_ptr_t    ptr;
@@ -89,7 +89,6 @@ typedef struct {
   // Completion
   longint     done_cycle;
   logic       squash_seen;
-  logic       passes_forced;
 } lq_entry_t;
 
 // A load in one stage of one load pipe
