@@ -18,6 +18,7 @@ class tb_lq_directed extends tb_lq_tests;
       "violation_in_flight":      violation_in_flight();
       "wake_every_reason":        wake_every_reason();
       "wake_level_latency":       wake_level_latency();
+      "wake_store_index_reused":  wake_store_index_reused();
       "owed_blocks_index":        owed_blocks_index();
       "inv_miss_wait":            inv_miss_wait();
       "inv_head_exempt":          inv_head_exempt();
@@ -571,6 +572,48 @@ class tb_lq_directed extends tb_lq_tests;
     check(seen >= 0 && seen <= park + 2,
           $sformatf("parked in cycle %0d on a holding condition, replayed in cycle %0d, expected by %0d",
                     park, seen, park + 2));
+    env.drain(300);
+  endtask
+
+  // The waited-for store leaves in the load's L2 and its SQ index is taken by
+  // a younger store before the park, with the SQ head already past the
+  // load's sq_tail. The store is gone, so the load must wake.
+  task automatic wake_store_index_reused();
+    int      x, l;
+    longint  l0;
+    longint  park;
+    sq_ptr_t gone;
+    sq_ptr_t next;
+
+    env.quiet();
+    x = add(OP_STORE);
+    l = add(OP_LOAD, addr(3, 3, 1));
+    dispatch();
+    gone = sqp(x);
+    issue(l, 0, plan(PLAN_WAIT, WAIT_SQ, gone), l0);
+    env.cycles(1);
+
+    // Store X leaves in L2
+    env.sq[gone.idx].valid = 1'b0;
+    env.step();
+    env.step();
+
+    // Younger stores fill the SQ, the last one in X's index
+    next = sq_ptr_add(gone, 1);
+    for (int n = 0; n < SQ_DEPTH; n++) begin
+      sq_ptr_t young = sq_ptr_add(next, n);
+      env.sq[young.idx] = '{valid: 1'b1, ptr: young, rob_id: '0, store_only: 1'b1,
+                            lq_tail: env.m_tail, ssit: '0, default: '0};
+    end
+    env.sq_head_q = next;
+    env.sq_tail_q = sq_ptr_add(next, SQ_DEPTH);
+    wait_state(l, ST_PARK, 10);
+    park = env.ent[idx(l)].park_cycle;
+    env.cycles(10);
+    check(replay_at(l, park) >= 0, "load parked on a store that left was not replayed after its index was reused");
+
+    for (int n = 0; n < SQ_DEPTH; n++) env.sq[n].valid = 1'b0;
+    env.sq_tail_q = env.sq_head_q;
     env.drain(300);
   endtask
 
