@@ -28,9 +28,12 @@ export SYNTH_HDL_FRONTEND    = slang
 export SYNTH_ARGS            = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 
-# The units stay separate modules, so that the report counts cells per unit
-export SYNTH_KEEP_MODULES    = hw_lsu_dispatch hw_lsu_ssp hw_lsu_lq hw_lsu_sq hw_lsu_fwd \
-                               hw_lsu_csb hw_lsu_ld_pipe hw_lsu_st_pipe hw_lsu_order hw_lsu_csr
+# The units stay separate modules, so that the report counts cells per unit.
+# The slang front end names each module after its instance.
+LSU_UNITS := u_dispatch u_ssp u_lq u_sq u_fwd u_csb u_order u_csr \
+             g_ld_pipe[0].u_ld_pipe g_ld_pipe[1].u_ld_pipe g_st_pipe[0].u_st_pipe g_st_pipe[1].u_st_pipe
+unit_module = hw_lsu_$(patsubst u_%,%,$(lastword $(subst ., ,$(1))))$$hw_lsu.$(1)
+export SYNTH_KEEP_MODULES    = $(foreach u,$(LSU_UNITS),$(call unit_module,$(u)))
 
 # Adders go through the Kogge-Stone map of the flow. Full-adder extraction is
 # left out because it is slow on a design of this size.
