@@ -19,12 +19,17 @@ TB_FILES  := tb/tb_pkg.sv tests/tb_test_pkg.sv tb/tb_sys_if.sv tb/tb_protocol_ch
              tb/tb_top.sv
 TB_DEPS   := $(TB_FILES) $(wildcard tb/*.svh tests/*.svh)
 
-# Random initial values are used only where a test asks for them. The
-# generated C++ is large, so it is compiled without optimization to keep the
-# build short.
+# The generated C++ is large, so it is compiled without optimization, and
+# with clang where there is one, which compiles it in about two thirds of the
+# time that g++ takes. Clang takes coroutines from C++20 without a flag.
+CLANG     := $(firstword $(foreach c,clang++ clang++-19 clang++-14,$(shell command -v $(c))))
+CXX_FLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+             $(if $(CLANG),CXX=$(CLANG) CFG_CXXFLAGS_COROUTINES=-std=c++20)
+
+# Random initial values are used only where a test asks for them
 VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
              --x-assign unique -j $(JOBS) --top-module tb_top -o Vtb \
-             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+             -MAKEFLAGS "$(CXX_FLAGS)"
 
 .PHONY: build test clean
 
