@@ -14,16 +14,22 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # Budgets
 # -----------------------------------------------------------------------------
 
-# A neighbour port is taken as a flop and a wire on the far side. Minimum
-# delays give that flop no clock-to-output time, the safe case for hold.
+# Maximum delays are shares of the cycle taken by the neighbour's logic
 set neighbour_in_max  [expr {0.20 * $clk_period}]
 set neighbour_out_max [expr {0.20 * $clk_period}]
 set issue_in_max      [expr {0.30 * $clk_period}]
 set l1d_rsp_in_max    [expr {0.50 * $clk_period}]
 set dtlb_rsp_in_max   [expr {0.60 * $clk_period}]
 set dtlb_req_out_max  [expr {0.80 * $clk_period}]
-set in_min            0.0
-set out_min           0.0
+
+# Minimum delays model the neighbour as a flop beside the port with no wire.
+# An input changes no earlier than that flop's fastest clock-to-output time
+# (DFFHQNx1, 34 ps at the BC corner), taken down to 30 ps. An output must
+# stay stable for that flop's hold time (under 7 ps at BC), taken up to 10 ps.
+set neighbour_clk_to_q_min 30
+set neighbour_hold         10
+set in_min                 $neighbour_clk_to_q_min
+set out_min                [expr {-$neighbour_hold}]
 
 # -----------------------------------------------------------------------------
 # Port groups
@@ -35,7 +41,6 @@ set issue_inputs  [get_ports {ld_issue_valid_i* ld_issue_i* st_issue_valid_i* st
 set l1d_rsp_ports [get_ports {l1d_ld_rsp_valid_i* l1d_ld_rsp_i*}]
 set dtlb_rsp_port [get_ports {dtlb_rsp_i*}]
 set dtlb_req_port [get_ports {dtlb_req_valid_o* dtlb_req_o*}]
-set reset_port    [get_ports rst_ni]
 
 # -----------------------------------------------------------------------------
 # Inputs
@@ -70,11 +75,12 @@ set_output_delay -clock clk_i -max $dtlb_req_out_max $dtlb_req_port
 set_load 4.0 [all_outputs]
 
 # -----------------------------------------------------------------------------
-# Exceptions
+# Reset
 # -----------------------------------------------------------------------------
 
-# Reset is asserted asynchronously and released by a synchronizer outside the
-# block. Its net reaches every control flop and is unbuffered until placement,
-# so its recovery and removal checks are left to the timing of the built
-# reset tree.
-set_false_path -from $reset_port
+# The reset is asserted asynchronously and released by a synchronizer flop of
+# the core's reset logic, so it keeps the neighbour budgets set above and its
+# recovery and removal checks are timed like any input path. Its net reaches
+# every control flop and is unbuffered before placement, so the pre-placement
+# report (timing.tcl) lists those checks apart. In layout the flow buffers the
+# net into a tree and the checks are timed with the rest of the design.

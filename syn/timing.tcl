@@ -120,6 +120,17 @@ proc report_path_list {paths} {
 }
 
 # -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+
+# The reset net has no buffer tree before placement, so its recovery and
+# removal checks are listed here and left out of everything below
+puts "\n=== WC reset recovery and BC reset removal, unbuffered net"
+report_path_list [worst_paths WC max 5 -from [get_ports rst_ni]]
+report_path_list [worst_paths BC min 5 -from [get_ports rst_ni]]
+set_false_path -from [get_ports rst_ni]
+
+# -----------------------------------------------------------------------------
 # Checks
 # -----------------------------------------------------------------------------
 
