@@ -2,7 +2,9 @@
 # =============================================================================
 # mutants.sh : draw and run the RTL mutant table
 # =============================================================================
-# Usage: mutants.sh draw N SEED   add N rows (half control, half data) to the table
+# Usage: mutants.sh draw N SEED [UNIT]
+#                                  add N rows (half control, half data) to the table,
+#                                  drawn from one unit's lines when UNIT is given
 #        mutants.sh run BUILD_DIR  run every row whose unit is listed in ci_units.txt,
 #                                  except the rows in pending.txt
 set -euo pipefail
@@ -48,13 +50,13 @@ unit_test() {
 # -----------------------------------------------------------------------------
 
 draw() {
-  local count=$1 seed=$2 next_id picked
+  local count=$1 seed=$2 only=${3:-} next_id picked
   [ -f "$table" ] || printf '%s\n' \
     '# Deliberate test bugs: each row is one fault planted in a copy of the RTL, never in the product.' \
     '# id	unit	file	line	old	new	test' > "$table"
   next_id=$(( $(grep -v '^#' "$table" | cut -f1 | tr -d M | sort -n | tail -n 1) + 1 ))
   for class in control data; do
-    picked=$(candidates | awk -F'\t' -v c="$class" '$1 == c' |
+    picked=$(candidates | awk -F'\t' -v c="$class" -v u="$only" '$1 == c && (u == "" || index($2, "rtl/" u "/") == 1)' |
       shuf -n $((count / 2)) --random-source=<(yes "$seed$class"))
     while IFS=$'\t' read -r _ file line text; do
       [ -n "$file" ] || continue
@@ -156,7 +158,7 @@ run() {
 }
 
 case ${1:-} in
-  draw) draw "$2" "$3" ;;
+  draw) draw "$2" "$3" "${4:-}" ;;
   run)  run "$2" ;;
-  *)    echo "usage: $0 draw N SEED | run BUILD_DIR"; exit 2 ;;
+  *)    echo "usage: $0 draw N SEED [UNIT] | run BUILD_DIR"; exit 2 ;;
 esac
