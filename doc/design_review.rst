@@ -228,3 +228,11 @@ Microarchitecture Specification*.
        or S0 in the cycle before and not killed by then. Each pipe asserts
        it (*Interface Specification*, section "DTLB").
      - Pipe assertion ``a_tlb_request_live``
+   * - DR-24
+     - The RVWMO marked-load check compared only the page offset and the byte
+       mask, so a load of another page with the same offset squashed a marked
+       load without need.
+     - Low
+     - The check compares the full physical doubleword address, like the
+       store violation search in the same cycle. Section "Memory order".
+     - Not yet covered (marked load and an older load of another page)

@@ -714,10 +714,11 @@ candidate at once, and the oldest candidate is reported (Section 7.2). The
 RVWMO build marks it. When an older load then reaches L2 with a translated
 address, or writes a result on the late port (miss data or an LR result),
 every younger marked load whose bytes it overlaps becomes a squash candidate.
-That compare uses only the page offset, so a false match can squash a marked
-load without need, which is safe. Only loads are candidates, so an LR, SC or
-AMO that the L1D has performed is never squashed. A matching LR reservation is
-cleared in both builds (Section 9.5).
+That compare uses the physical doubleword address and the byte mask, in the
+same cycle and of the same width as the store violation search, so a load of
+another page never squashes a marked load. Only loads are candidates, so an
+LR, SC or AMO that the L1D has performed is never squashed. A matching LR
+reservation is cleared in both builds (Section 9.5).
 
 9.3 Barriers
 ------------

@@ -186,12 +186,11 @@ module hw_lsu_lq_search
 
   end else begin : g_wmo
     // A marked load is squashed when an older load that overlaps its bytes
-    // executes in L2 or writes a result on the late port. Only the page offset
-    // is compared, to save three full address CAMs. A false match squashes a
-    // marked load without need, which is rare and safe.
+    // executes in L2 or writes a result on the late port
     entry_vec_t [LD_PIPES-1:0] exec_hit;
     entry_vec_t                late_hit;
     lq_age_t                   late_age;
+    dw_addr_t                  late_dw;
 
     for (genvar p = 0; p < LD_PIPES; p++) begin : g_exec
       lq_age_t exec_age;
@@ -203,7 +202,7 @@ module hw_lsu_lq_search
           exec_hit[p][i] = l2_i[p].valid && l2_i[p].translated
                         && valid_i[i] && mark_i[i] && done_i[i] && load_i[i]
                         && (age_i[i] > exec_age)
-                        && (dw_i[i][DW_IN_PAGE_W-1:0] == l2_dw[p][DW_IN_PAGE_W-1:0])
+                        && (dw_i[i] == l2_dw[p])
                         && overlap(mask_i[i], l2_i[p].mask);
         end
       end
@@ -211,12 +210,13 @@ module hw_lsu_lq_search
 
     // Miss data or an LR result, read from the entry of the late load
     assign late_age = age_i[late_idx_i];
+    assign late_dw  = dw_i[late_idx_i];
 
     always_comb begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
         late_hit[i] = late_i && valid_i[i] && mark_i[i] && done_i[i] && load_i[i]
                    && (age_i[i] > late_age)
-                   && (dw_i[i][DW_IN_PAGE_W-1:0] == dw_i[late_idx_i][DW_IN_PAGE_W-1:0])
+                   && (dw_i[i] == late_dw)
                    && overlap(mask_i[i], mask_i[late_idx_i]);
       end
     end
