@@ -198,3 +198,41 @@ Microarchitecture Specification*.
      - An SC with ``aq`` is a barrier, and holds younger loads until its
        response, success or failure. Section "Memory order".
      - ``dv test review_sc_aq``
+   * - DR-21
+     - The violation search squashed a load in L2 that parked in L3 for a
+       reason found only there (store data not written, partial SQ or CSB
+       overlap, MSHRs busy, a barrier), and an LR or split load parked for
+       the ROB head. Each such squash cost a full flush, and when the parking
+       load was the oldest match it also hid the next-oldest violator.
+     - Medium (target 3)
+     - LRs and split loads leave the search. The loads in L2 and L3 are kept
+       apart from the LQ candidates until S3, where a pass that took no data
+       is dropped before the oldest candidate is chosen. Section "Violations
+       and recovery".
+     - Not yet covered (directed test per park reason, squash count against
+       the reference model)
+   * - DR-22
+     - A load younger than a barrier sent its L1D request, which was then
+       killed in L2. Held loads used L1D request slots, and a load replayed
+       again and again behind a long fence kept doing so.
+     - Low
+     - The barrier compare is made in L0 and a held load sends no request.
+       Section "Memory order".
+     - Not yet covered (count of killed requests while a barrier is active)
+   * - DR-23
+     - The rule for when a DTLB request may be raised was not written down,
+       so a request for a pipe slot that held no live operation could not be
+       told from a correct one, at the ports or in the pipes.
+     - Low
+     - A request is raised only for an operation issued or replayed into L0
+       or S0 in the cycle before and not killed by then. Each pipe asserts
+       it (*Interface Specification*, section "DTLB").
+     - Pipe assertion ``a_tlb_request_live``
+   * - DR-24
+     - The RVWMO marked-load check compared only the page offset and the byte
+       mask, so a load of another page with the same offset squashed a marked
+       load without need.
+     - Low
+     - The check compares the full physical doubleword address, like the
+       store violation search in the same cycle. Section "Memory order".
+     - Not yet covered (marked load and an older load of another page)

@@ -255,7 +255,10 @@ wakeup.
 load, inclusive, because the load may have read a stale value. The ROB must
 issue that flush before it retires the load, unless an older flush has killed
 the load already. The LSU shows at most one request a cycle, always the oldest
-load found in that cycle.
+load found in that cycle. The request is decided in the cycle in which it is
+shown, from the L1D load response and the flush of that cycle, so
+``replay_valid_o`` and ``replay_rob_id_o`` are not driven from flops. A
+request never names a load that the flush of the same cycle kills.
 
 ``head_busy_o`` is high while an atomic operation at the ROB head has been or
 may be performed by the L1D and has not yet retired. It rises one cycle before
@@ -275,6 +278,13 @@ fault} is returned combinationally in the same cycle. ``hit`` low is a miss,
 for which the DTLB starts a walk on its own. With ``hit`` high, a fault flag
 reports a fault, and otherwise the physical page is valid. A page fault takes
 priority over an access fault.
+
+A request is raised only for a live operation. That is an operation issued
+or replayed into L0 (S0) of the same pipe in the previous cycle, from the
+scheduler or from a live LQ (SQ) entry, and not killed by the flush of that
+cycle or of the cycle before. The request is driven from a flop, so a flush
+in the request cycle itself does not withdraw it. A translated load replay
+and an LR, SC or AMO found misaligned raise no request.
 
 ``dtlb_refill_i`` is a one-cycle pulse that is sent when a walk finishes,
 successfully or with a fault. A lookup from the next cycle on sees the result.
@@ -308,7 +318,11 @@ busy) owes nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed.
 ``l1d_idle_i`` is high when no request of this LSU is outstanding in the L1D:
 no miss data, write done or atomic response owed.
 
-The LSU never sends a request whose ID has miss data still owed.
+The LSU never sends a request whose ID has miss data still owed, and never
+one for a load that is younger than an incomplete barrier (an older FENCE
+with R in its successor set, FENCE.TSO or FENCE.I, an LR, SC or AMO with
+``aq``, and in the RVTSO build every LR, SC and AMO). A request is killed
+only after a DTLB miss or fault or a flush of the load.
 
 4.3 L1D miss data
 -----------------
