@@ -385,9 +385,7 @@ Offset  Name                  Access Contents
 0x28    ``CNT_MISSES``        RW     L1D miss responses to loads not
                                      killed by a flush
 0x30    ``CNT_PRED_WAITS``    RW     loads parked on a predicted dependence
-0x38    ``CNT_FALSE_WAITS``   RW     loads that waited on a predicted
-                                     dependence and then wrote back without
-                                     forwarding
+0x38    ``CNT_FALSE_WAITS``   RW     false waits, defined below the table
 0x40    ``CNT_VIOLATIONS``    RW     replay requests for store-load
                                      violations
 0x48    ``CNT_INV_SQUASHES``  RW     replay requests caused by invalidations
@@ -411,6 +409,13 @@ n   Reason                      Wake event
 9   miss                        the miss data arrives
 10  executed at the ROB head    the ordering logic finishes it
 === =========================== ===========================================
+
+A false wait is a wait of a load on its predicted dependence (wait reason 1)
+in store-set mode, where the predicted store's bytes, once its address is
+known, do not overlap the load's bytes. Two accesses overlap when they have
+the same physical doubleword and at least one byte in common. A false wait is
+counted once, when the load's first pass after the wait ends, and a load that
+waits again after a flush is counted again.
 
 Counters count up by the number of events in a cycle and wrap, one cycle
 after the event. A write sets a counter to the written value, and an event

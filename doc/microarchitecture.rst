@@ -533,6 +533,26 @@ Every ``CTRL`` clear period (zero disables it) all SSIT valid bits and every
 LFST entry are cleared in one cycle. Stores that write the LFST in that cycle
 still enter it.
 
+6.6 False waits
+---------------
+
+The forwarding unit keeps one bit per LQ index. The bit is set when a pass of
+that index parks with ``WAIT_DEP`` in L3, and it is read and cleared when the
+next pass of the index reaches L2. That pass is the replay after the wait, or
+the first pass of a new load in the index when the waiting load was killed,
+which the pipe tells apart by its ``dep_waited`` flag.
+
+On the replay the predicted store is compared with the load as in the search
+of Section 5.2, on the page offset and byte mask in L1 and on the physical
+page in L2, but without the age and valid qualifiers. A store that has left
+the SQ keeps its address in its entry until the entry is allocated again, so
+the compare holds for it as well. The result is registered to L4, and the
+false-wait event is raised there for a live pass with ``dep_waited`` when the
+store did not overlap. The count is exact unless the store's entry has been
+allocated to a later store before the replay reaches L2, which needs a replay
+delayed beyond the reuse delay of Section 4.5. Such a wait is not counted
+while the later store is still in the entry.
+
 7. Violations and recovery
 ==========================
 

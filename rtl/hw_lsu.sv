@@ -136,6 +136,7 @@ module hw_lsu
   ld_l4_t       [LD_PIPES-1:0]   ld_l4;
   fwd_req_t     [LD_PIPES-1:0]   fwd_req;
   fwd_result_t  [LD_PIPES-1:0]   fwd_result;
+  logic         [LD_PIPES-1:0]   fwd_false_wait;
   csb_search1_t [LD_PIPES-1:0]   csb_search;
   csb_result_t  [LD_PIPES-1:0]   csb_result;
 
@@ -303,7 +304,8 @@ module hw_lsu
     .sq_view_i    (sq_view),
     .csb_result_i (csb_result),
     .l2_wait_o    (fwd_l2_wait),
-    .result_o     (fwd_result)
+    .result_o     (fwd_result),
+    .false_wait_o (fwd_false_wait)
   );
 
   hw_lsu_csb #(
@@ -463,8 +465,7 @@ module hw_lsu
       events.misses[p]      = ld_l4[p].valid && ld_l4[p].owed_set;
       events.pred_waits[p]  = ld_l4[p].valid && !ld_l4[p].done
                               && (ld_l4[p].wait_reason == WAIT_DEP);
-      events.false_waits[p] = ld_l4[p].valid && ld_l4[p].done && ld_l4[p].dep_waited
-                              && !ld_l4[p].fwd_valid;
+      events.false_waits[p] = ld_l4[p].valid && ld_l4[p].dep_waited && fwd_false_wait[p];
       events.replay_reason[p] = (ld_l4[p].valid && !ld_l4[p].done) ? ld_l4[p].wait_reason
                                                                     : WAIT_NONE;
     end

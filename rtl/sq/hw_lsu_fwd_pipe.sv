@@ -20,9 +20,17 @@ module hw_lsu_fwd_pipe
     input sq_view_t    [SQ_DEPTH-1:0] sq_view_i,
     input csb_result_t                csb_result_i,
 
+    // Dependence-wait record of the load in L2
+    input logic parked_i,
+
     // L2 wait decision and L3 outcome
     output logic        l2_wait_o,
-    output fwd_result_t result_o
+    output fwd_result_t result_o,
+
+    // Dependence-wait park in L3 and false wait in L4
+    output logic    dep_park_o,
+    output lq_idx_t dep_park_idx_o,
+    output logic    false_wait_o
 );
 
   typedef logic [SQ_DEPTH-1:0] entry_vec_t;
@@ -65,6 +73,7 @@ module hw_lsu_fwd_pipe
   entry_vec_t from_head;
   entry_vec_t below_tail;
   entry_vec_t older;
+  entry_vec_t offset_match;
   entry_vec_t offset_hit;
   entry_vec_t unknown;
   entry_vec_t split;
@@ -88,9 +97,9 @@ module hw_lsu_fwd_pipe
     end
 
     for (int i = 0; i < SQ_DEPTH; i++) begin
+      offset_match[i] = (sq_view_i[i].dw_idx == req_i.dw_idx) && |(sq_view_i[i].mask & req_i.mask);
       offset_hit[i] = sq_view_i[i].valid && sq_view_i[i].addr_valid && !sq_view_i[i].split
-                      && (sq_view_i[i].dw_idx == req_i.dw_idx)
-                      && |(sq_view_i[i].mask & req_i.mask) && older[i];
+                      && offset_match[i] && older[i];
       unknown[i] = sq_view_i[i].valid && !sq_view_i[i].addr_valid && older[i];
       split[i] = sq_view_i[i].valid && sq_view_i[i].split && older[i];
     end
@@ -118,31 +127,34 @@ module hw_lsu_fwd_pipe
   sq_ptr_t    sq_tail_q;
   logic       dep_valid_q;
   sq_ptr_t    dep_sq_q;
+  logic       dep_offset_q;
   byte_mask_t mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      l2_valid_q  <= 1'b0;
-      hit_low_q   <= '0;
-      hit_high_q  <= '0;
-      unknown_q   <= 1'b0;
-      split_q     <= 1'b0;
-      split_ptr_q <= '0;
-      sq_tail_q   <= '0;
-      dep_valid_q <= 1'b0;
-      dep_sq_q    <= '0;
-      mask_q      <= '0;
+      l2_valid_q   <= 1'b0;
+      hit_low_q    <= '0;
+      hit_high_q   <= '0;
+      unknown_q    <= 1'b0;
+      split_q      <= 1'b0;
+      split_ptr_q  <= '0;
+      sq_tail_q    <= '0;
+      dep_valid_q  <= 1'b0;
+      dep_sq_q     <= '0;
+      dep_offset_q <= 1'b0;
+      mask_q       <= '0;
     end else begin
-      l2_valid_q  <= req_i.valid;
-      hit_low_q   <= offset_hit & below_tail;
-      hit_high_q  <= offset_hit & ~below_tail;
-      unknown_q   <= |unknown;
-      split_q     <= |split;
-      split_ptr_q <= split_ptr;
-      sq_tail_q   <= req_i.sq_tail;
-      dep_valid_q <= req_i.dep_valid;
-      dep_sq_q    <= req_i.dep_sq;
-      mask_q      <= req_i.mask;
+      l2_valid_q   <= req_i.valid;
+      hit_low_q    <= offset_hit & below_tail;
+      hit_high_q   <= offset_hit & ~below_tail;
+      unknown_q    <= |unknown;
+      split_q      <= |split;
+      split_ptr_q  <= split_ptr;
+      sq_tail_q    <= req_i.sq_tail;
+      dep_valid_q  <= req_i.dep_valid;
+      dep_sq_q     <= req_i.dep_sq;
+      dep_offset_q <= offset_match[req_i.dep_sq.idx];
+      mask_q       <= req_i.mask;
     end
   end
 
@@ -160,13 +172,11 @@ module hw_lsu_fwd_pipe
   logic       [SQ_IDX_W:0] dep_age;
   logic       [SQ_IDX_W:0] tail_age;
   logic                    dep_wait;
+  logic                    dep_held;
+  logic                    dep_false;
   logic                    addr_wait;
 
   assign l2_search = l2_valid_q && l2_i.valid && l2_i.translated;
-
-  // The load pointer is the LQ's own
-  logic unused_lq_ptr;
-  assign unused_lq_ptr = ^l2_i.lq_ptr;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -185,6 +195,11 @@ module hw_lsu_fwd_pipe
   assign tail_age = sq_age(sq_tail_q, sq_head_i);
   assign dep_wait  = dep_valid_q && sq_view_i[dep_sq_q.idx].valid
                      && !sq_view_i[dep_sq_q.idx].set_resolved && (dep_age < tail_age);
+
+  // A store that has left keeps its address in the entry until the entry is allocated again
+  assign dep_held = !sq_view_i[dep_sq_q.idx].valid || (dep_age < tail_age);
+  assign dep_false = dep_held && sq_view_i[dep_sq_q.idx].addr_valid
+                     && !(dep_offset_q && page_hit[dep_sq_q.idx]);
 
   assign addr_wait = (mode_i == PRED_CONSERVATIVE) && unknown_q;
 
@@ -206,6 +221,9 @@ module hw_lsu_fwd_pipe
   logic       sel_wrap_q;
   logic       aligned_q;
   byte_mask_t mask_l3_q;
+  lq_idx_t    lq_idx_l3_q;
+  logic       false_l3_q;
+  logic       false_l4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,6 +238,9 @@ module hw_lsu_fwd_pipe
       sel_wrap_q     <= 1'b0;
       aligned_q      <= 1'b0;
       mask_l3_q      <= '0;
+      lq_idx_l3_q    <= '0;
+      false_l3_q     <= 1'b0;
+      false_l4_q     <= 1'b0;
     end else begin
       l3_valid_q     <= l2_search;
       dep_wait_q     <= l2_search && dep_wait;
@@ -232,6 +253,9 @@ module hw_lsu_fwd_pipe
       sel_wrap_q     <= use_low ? sq_tail_q.wrap : !sq_tail_q.wrap;
       aligned_q      <= naturally_aligned(mask_q);
       mask_l3_q      <= mask_q;
+      lq_idx_l3_q    <= l2_i.lq_ptr.idx;
+      false_l3_q     <= l2_search && parked_i && dep_valid_q && !dep_wait && dep_false;
+      false_l4_q     <= false_l3_q;
     end
   end
 
@@ -297,6 +321,10 @@ module hw_lsu_fwd_pipe
       end
     end
   end
+
+  assign dep_park_o     = dep_wait_q;
+  assign dep_park_idx_o = lq_idx_l3_q;
+  assign false_wait_o   = false_l4_q;
 
   // ===========================================================================
   // Assertions
