@@ -145,8 +145,9 @@ Microarchitecture Specification*.
      - A first training changes two SSIT entries, two cycles of a one-port
        RAM, but dispatch was held for one.
      - Low
-     - Dispatch is held for the read cycle and for each write cycle of a
-       training. Section "Store-set prediction".
+     - Dispatch is held for each write cycle of a training. The read uses
+       SSIT copies that dispatch leaves idle, and costs one more held cycle
+       only when fewer than two are idle. Section "Store-set prediction".
      - Not yet covered (store-set predictor)
    * - DR-15
      - Head busy fell at the atomic's writeback, before it retired. An

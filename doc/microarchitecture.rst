@@ -362,8 +362,9 @@ Each of the four SSIT copies is a ``hw_ram_1rw`` of ``SSIT_DEPTH`` words of
 that define the wrapper holds a behavioral model, and it stops elaboration
 when the array would exceed 4,096 bits without a macro. A copy is read in D0
 and its data is used in D1 only, because the macro's output is not held
-after an idle cycle. A training write writes all four copies in the same
-cycle. The valid bits are flops so that a clear takes one cycle, and RAM
+after an idle cycle. A training read uses two copies that the dispatch group
+leaves idle (Section 6.4), and a training write writes all four copies in the
+same cycle. The valid bits are flops so that a clear takes one cycle, and RAM
 contents are never used without them.
 
 5. Disambiguation and forwarding
@@ -507,24 +508,29 @@ while the named entry is still an older, valid, unresolved store.
 ------------
 
 A violation trains the SSIT entries of the load's PC and the store's PC. When
-both store pipes find the chosen load, the younger store trains. The
-training runs in the cycles below.
+both store pipes find the chosen load, the younger store trains. The request
+is registered and then runs in the steps below.
 
-#. Read. The entries of the load and the store are read from SSIT copies 0
-   and 1.
-#. Decide and first write. If neither has a set, the load's entry gets a new
-   set number. If one has a set, the other joins it. If both have sets, the
-   entry with the larger number takes the smaller one. Nothing is written
-   when both already share a set.
+#. Read. The entries of the load and the store are read from the first two
+   SSIT copies that the dispatch group of that cycle does not read. The
+   predictor raises its hold in the same cycle. If fewer than two copies are
+   idle, the read is made again in the next cycle, in which the hold keeps
+   every copy idle.
+#. Decide and first write, in the cycle after the read. If neither entry has
+   a set, the load's entry gets a new set number. If one has a set, the other
+   joins it. If both have sets, the entry with the larger number takes the
+   smaller one. Nothing is written when both already share a set.
 #. Second write, only for a new set, in which the store's entry gets the same
-   number.
+   number. The predictor raises its hold again in the decide cycle.
 
-Each write cycle writes all four copies. The predictor raises its hold in the
-cycle before the read and before each write, so the registered dispatch ready
-is low and no slot uses the RAM or the D1 logic in those cycles. New set
-numbers come from a counter that wraps at ``LFST_DEPTH``. One training request
-waits while another runs, and a request that arrives while one is waiting is
-dropped.
+Each write cycle writes all four copies, and the registered dispatch ready is
+low in every write cycle, so no slot reads the RAM then. The D1 stage of a
+group dispatched in the read cycle runs in the decide cycle on copies of its
+own. Dispatch is therefore held for one cycle per write, that is one cycle
+when a set is joined or merged and two for a new set, plus one cycle when the
+read found fewer than two idle copies. New set numbers come from a counter
+that wraps at ``LFST_DEPTH``. One training request waits while another runs,
+and a request that arrives while one is waiting is dropped.
 
 6.5 Clearing
 ------------

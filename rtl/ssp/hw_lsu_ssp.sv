@@ -32,9 +32,8 @@ module hw_lsu_ssp
 
   typedef enum logic [1:0] {
     TRAIN_IDLE   = 2'd0,
-    TRAIN_READ   = 2'd1,
-    TRAIN_DECIDE = 2'd2,
-    TRAIN_WRITE2 = 2'd3
+    TRAIN_DECIDE = 2'd1,
+    TRAIN_WRITE2 = 2'd2
   } train_state_e;
 
   typedef struct packed {
@@ -87,6 +86,13 @@ module hw_lsu_ssp
   // Training
   train_state_e                     train_state_q;
   train_state_e                     train_state_d;
+  logic         [   DISP_WIDTH-1:0] copy_free;
+  logic         [   DISP_WIDTH-1:0] load_copy;
+  logic         [   DISP_WIDTH-1:0] store_copy;
+  logic         [   DISP_WIDTH-1:0] load_copy_q;
+  logic         [   DISP_WIDTH-1:0] store_copy_q;
+  logic                             train_waiting;
+  logic                             train_read;
   logic                             pend_valid_q;
   logic                             pend_take;
   logic                             pend_accept;
@@ -116,16 +122,42 @@ module hw_lsu_ssp
   always_comb begin
     for (int i = 0; i < DISP_WIDTH; i++) begin
       alloc_read[i] = alloc_i[i].sq_we || (alloc_i[i].lq_we && (alloc_i[i].slot.op == OP_LOAD));
-      read_req[i]   = alloc_read[i];
-      read_idx[i]   = alloc_i[i].ssit_idx;
     end
+  end
 
-    // Training borrows copies 0 and 1 in a cycle that dispatch was held for
-    if (train_state_q == TRAIN_READ) begin
-      read_req[0] = 1'b1;
-      read_idx[0] = work_q.load_idx;
-      read_req[1] = 1'b1;
-      read_idx[1] = work_q.store_idx;
+  // Training reads the first two copies that dispatch leaves idle. Every copy holds the same
+  // contents, so any two serve.
+  assign copy_free = ~alloc_read;
+
+  always_comb begin
+    int unsigned found;
+    found      = 0;
+    load_copy  = '0;
+    store_copy = '0;
+    for (int i = 0; i < DISP_WIDTH; i++) begin
+      if (copy_free[i]) begin
+        load_copy[i]  = (found == 0);
+        store_copy[i] = (found == 1);
+        found++;
+      end
+    end
+  end
+
+  assign train_waiting = (train_state_q == TRAIN_IDLE) && pend_valid_q;
+  assign train_read    = train_waiting && (|store_copy);
+
+  always_comb begin
+    for (int i = 0; i < DISP_WIDTH; i++) begin
+      read_req[i] = alloc_read[i];
+      read_idx[i] = alloc_i[i].ssit_idx;
+      if (train_read && load_copy[i]) begin
+        read_req[i] = 1'b1;
+        read_idx[i] = pend_q.load_idx;
+      end
+      if (train_read && store_copy[i]) begin
+        read_req[i] = 1'b1;
+        read_idx[i] = pend_q.store_idx;
+      end
     end
   end
 
@@ -266,15 +298,22 @@ module hw_lsu_ssp
   // ===========================================================================
 
   // One request waits while another trains, later ones are dropped
-  assign pend_take    = (train_state_q == TRAIN_IDLE) && pend_valid_q;
+  assign pend_take    = train_read;
   assign pend_accept  = train_valid_i && (!pend_valid_q || pend_take);
 
-  // The D1 valid lookup of slots 0 and 1 is free in the decide cycle
+  // The copies read for training are idle in D1, so their valid lookup is free
   assign decide       = train_state_q == TRAIN_DECIDE;
-  assign load_in_set  = d1_in_set[0];
-  assign store_in_set = d1_in_set[1];
-  assign load_ssid    = ram_rdata[0];
-  assign store_ssid   = ram_rdata[1];
+  assign load_in_set  = |(load_copy_q & d1_in_set);
+  assign store_in_set = |(store_copy_q & d1_in_set);
+
+  always_comb begin
+    load_ssid  = '0;
+    store_ssid = '0;
+    for (int i = 0; i < DISP_WIDTH; i++) begin
+      load_ssid  = load_ssid | (ram_rdata[i] & {SSID_W{load_copy_q[i]}});
+      store_ssid = store_ssid | (ram_rdata[i] & {SSID_W{store_copy_q[i]}});
+    end
+  end
 
   always_comb begin
     first_write  = 1'b0;
@@ -311,8 +350,7 @@ module hw_lsu_ssp
   always_comb begin
     train_state_d = train_state_q;
     unique case (train_state_q)
-      TRAIN_IDLE:   train_state_d = pend_valid_q ? TRAIN_READ : TRAIN_IDLE;
-      TRAIN_READ:   train_state_d = TRAIN_DECIDE;
+      TRAIN_IDLE:   train_state_d = train_read ? TRAIN_DECIDE : TRAIN_IDLE;
       TRAIN_DECIDE: train_state_d = second_write ? TRAIN_WRITE2 : TRAIN_IDLE;
       TRAIN_WRITE2: train_state_d = TRAIN_IDLE;
       default:      train_state_d = TRAIN_IDLE;
@@ -323,8 +361,10 @@ module hw_lsu_ssp
   assign write_idx = (train_state_q == TRAIN_WRITE2) ? work_q.store_idx : first_idx;
   assign write_ssid = (train_state_q == TRAIN_WRITE2) ? second_ssid_q : first_ssid;
 
-  // Hold leads the read and each write by a cycle because dispatch ready is a flop
-  assign hold_o = pend_take || (train_state_q == TRAIN_READ) || (decide && second_write);
+  // Dispatch ready is a flop, so hold leads each write by a cycle. A waiting request holds
+  // whether or not its read found two idle copies, so that a failed read succeeds in the
+  // next cycle, when dispatch uses no copy.
+  assign hold_o = train_waiting || (decide && second_write);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,7 +385,9 @@ module hw_lsu_ssp
       pend_q <= train_i;
     end
     if (pend_take) begin
-      work_q <= pend_q;
+      work_q       <= pend_q;
+      load_copy_q  <= load_copy;
+      store_copy_q <= store_copy;
     end
     if (decide) begin
       second_ssid_q <= first_ssid;
@@ -384,11 +426,15 @@ module hw_lsu_ssp
   // ===========================================================================
 
   `HW_ASSERT_NEVER(a_write_during_dispatch, write_en && |alloc_read)
-  `HW_ASSERT_NEVER(a_train_read_during_dispatch, (train_state_q == TRAIN_READ) && |alloc_read)
-  `HW_ASSERT_NEVER(a_decide_during_d1, decide && |(d1_lq_we_q | d1_sq_we_q))
+  `HW_ASSERT_NEVER(a_train_read_busy_copy, train_read && |((load_copy | store_copy) & alloc_read))
+  `HW_ASSERT_NEVER(
+      a_decide_copy_in_d1,
+      decide && |((load_copy_q | store_copy_q) & ((d1_lq_we_q & d1_load_q) | d1_sq_we_q)))
   `HW_ASSERT(a_hold_before_write, write_en |-> $past(hold_o))
-  `HW_ASSERT(a_hold_before_read, (train_state_q == TRAIN_READ) |-> $past(hold_o))
+  `HW_ASSERT(a_read_after_hold, (train_waiting && $past(hold_o)) |-> train_read)
   `HW_ASSERT(a_pending_kept, (pend_valid_q && !pend_take) |=> (pend_valid_q && $stable(pend_q)))
+  `HW_ASSERT_ONEHOT0(a_load_copy_onehot, load_copy)
+  `HW_ASSERT_ONEHOT0(a_store_copy_onehot, store_copy)
   `HW_ASSERT_KNOWN(a_hold_known, hold_o)
   `HW_ASSERT_KNOWN(a_d1_we_known, {d1_lq_we_q, d1_sq_we_q})
 
@@ -398,6 +444,8 @@ module hw_lsu_ssp
   end
 
   `HW_COVER(c_train_dropped, train_valid_i && !pend_accept)
+  `HW_COVER(c_train_read_with_dispatch, train_read && |alloc_read)
+  `HW_COVER(c_train_read_retried, train_waiting && !train_read)
   `HW_COVER(c_train_two_writes, decide && second_write)
   `HW_COVER(c_train_merge, decide && load_in_set && store_in_set && first_write)
   `HW_COVER(c_group_dependence,
