@@ -11,6 +11,7 @@ rtl/lq/hw_lsu_lq_wake.sv
 rtl/order/hw_lsu_order.sv
 rtl/pipe/hw_lsu_ld_pipe.sv
 rtl/pipe/hw_lsu_st_pipe.sv
+rtl/lib/hw_onehot_mux.sv
 rtl/ram/hw_ram_1rw.sv
 rtl/sq/hw_lsu_fwd.sv
 rtl/sq/hw_lsu_fwd_pipe.sv

@@ -35,6 +35,13 @@ module hw_lsu_fwd_pipe
 
   typedef logic [SQ_DEPTH-1:0] entry_vec_t;
 
+  // Entry numbers, read through a one-hot mux to encode a select
+  sq_idx_t [SQ_DEPTH-1:0] entry_idx;
+
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_entry_idx
+    assign entry_idx[i] = SQ_IDX_W'(i);
+  end
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -47,15 +54,6 @@ module hw_lsu_fwd_pipe
       seen = seen | (seen >> step);
     end
     highest = vec & ~(seen >> 1);
-  endfunction
-
-  function automatic sq_idx_t encode(entry_vec_t onehot);
-    encode = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        encode = encode | SQ_IDX_W'(i);
-      end
-    end
   endfunction
 
   // Byte, halfword, word or doubleword at its natural alignment
@@ -109,10 +107,18 @@ module hw_lsu_fwd_pipe
   assign split_low = split & below_tail;
   assign split_use_low = |split_low;
   assign split_sel = split_use_low ? highest(split_low) : highest(split);
-  assign split_ptr = '{
-          wrap: split_use_low ? req_i.sq_tail.wrap : !req_i.sq_tail.wrap,
-          idx: encode(split_sel)
-      };
+  assign split_ptr.wrap = split_use_low ? req_i.sq_tail.wrap : !req_i.sq_tail.wrap;
+
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  (SQ_IDX_W)
+  ) u_split_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (entry_idx),
+      .select_i(split_sel),
+      .data_o  (split_ptr.idx)
+  );
 
   // ===========================================================================
   // L2 registers
@@ -263,26 +269,50 @@ module hw_lsu_fwd_pipe
   // L3: data read and decision
   // ===========================================================================
 
-  // The selected entry may have left the queue since L1. Its contents stay for two cycles.
-  xdata_t     sel_data;
-  byte_mask_t sel_mask;
-  logic       sel_data_valid;
-  sq_ptr_t    sel_ptr;
-  logic       contained;
+  typedef struct packed {
+    logic       data_valid;
+    byte_mask_t mask;
+    xdata_t     data;
+  } fwd_source_t;
 
-  always_comb begin
-    sel_data       = '0;
-    sel_mask       = '0;
-    sel_data_valid = 1'b0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      sel_data       = sel_data | ({XLEN{sel_q[i]}} & sq_view_i[i].data);
-      sel_mask       = sel_mask | ({8{sel_q[i]}} & sq_view_i[i].mask);
-      sel_data_valid = sel_data_valid | (sel_q[i] && sq_view_i[i].data_valid);
-    end
+  // The selected entry may have left the queue since L1. Its contents stay for two cycles.
+  fwd_source_t [SQ_DEPTH-1:0] source;
+  fwd_source_t                sel_source;
+  sq_ptr_t                    sel_ptr;
+  logic                       contained;
+
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_source
+    assign source[i] = '{
+            data_valid: sq_view_i[i].data_valid,
+            mask: sq_view_i[i].mask,
+            data: sq_view_i[i].data
+        };
   end
 
-  assign sel_ptr   = '{wrap: sel_wrap_q, idx: encode(sel_q)};
-  assign contained = aligned_q && ((mask_l3_q & ~sel_mask) == '0);
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  ($bits(fwd_source_t))
+  ) u_sel_source (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (source),
+      .select_i(sel_q),
+      .data_o  (sel_source)
+  );
+
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  (SQ_IDX_W)
+  ) u_sel_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (entry_idx),
+      .select_i(sel_q),
+      .data_o  (sel_ptr.idx)
+  );
+
+  assign sel_ptr.wrap = sel_wrap_q;
+  assign contained    = aligned_q && ((mask_l3_q & ~sel_source.mask) == '0);
 
   always_comb begin
     result_o             = '0;
@@ -303,9 +333,9 @@ module hw_lsu_fwd_pipe
     end else if (sq_hit_q) begin
       result_o.sq_ptr  = sel_ptr;
       result_o.from_sq = 1'b1;
-      if (contained && sel_data_valid) begin
+      if (contained && sel_source.data_valid) begin
         result_o.kind = FWD_DATA;
-        result_o.data = sel_data;
+        result_o.data = sel_source.data;
       end else begin
         result_o.kind        = FWD_WAIT;
         result_o.wait_reason = contained ? WAIT_DATA : WAIT_SQ;

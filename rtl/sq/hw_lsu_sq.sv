@@ -89,107 +89,84 @@ module hw_lsu_sq
     exc_cause_e cause;
   } sq_addr_t;
 
+  // Everything a read port can return, and the entry's own index
+  typedef struct packed {
+    sq_ctrl_t ctrl;
+    sq_info_t info;
+    sq_addr_t addr;
+    xdata_t   data;
+    sq_view_t view;
+    sq_idx_t  idx;
+  } sq_entry_t;
+
   localparam int unsigned CmtCntW = SQ_IDX_W + 1;
   localparam int unsigned DwInLineW = LINE_OFS_W - DWORD_OFS_W;
+
+  // Read ports
+  localparam int unsigned ReadHead = 0;
+  localparam int unsigned ReadNext = 1;
+  localparam int unsigned ReadReplay = 2;
+  localparam int unsigned ReadPipe = ReadReplay + ST_PIPES;
+  localparam int unsigned ReadCmpl = ReadPipe + ST_PIPES;
+  localparam int unsigned ReadCommit = ReadCmpl + CMPL_PORTS;
+  localparam int unsigned ReadPorts = ReadCommit + 1;
 
   typedef logic [SQ_DEPTH-1:0] entry_vec_t;
 
   // ===========================================================================
-  // One-hot reads
+  // Select helpers
   // ===========================================================================
 
-  // Wide reads are AND-OR trees under a one-hot select, so a pointer bit never fans out
-  // to every entry of a binary mux tree.
   function automatic entry_vec_t decode(sq_idx_t idx);
     decode = '0;
     decode[idx] = 1'b1;
-  endfunction
-
-  function automatic sq_idx_t encode(entry_vec_t onehot);
-    encode = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        encode = encode | SQ_IDX_W'(i);
-      end
-    end
   endfunction
 
   function automatic entry_vec_t rotate(entry_vec_t vec, int unsigned step);
     rotate = (vec << step) | (vec >> (SQ_DEPTH - step));
   endfunction
 
-  function automatic sq_ctrl_t read_ctrl(sq_ctrl_t [SQ_DEPTH-1:0] array, entry_vec_t sel);
-    read_ctrl = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      read_ctrl = read_ctrl | (array[i] & {$bits(sq_ctrl_t) {sel[i]}});
-    end
-  endfunction
-
-  function automatic sq_info_t read_info(sq_info_t [SQ_DEPTH-1:0] array, entry_vec_t sel);
-    read_info = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      read_info = read_info | (array[i] & {$bits(sq_info_t) {sel[i]}});
-    end
-  endfunction
-
-  function automatic sq_addr_t read_addr(sq_addr_t [SQ_DEPTH-1:0] array, entry_vec_t sel);
-    read_addr = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      read_addr = read_addr | (array[i] & {$bits(sq_addr_t) {sel[i]}});
-    end
-  endfunction
-
-  function automatic sq_view_t read_view(sq_view_t [SQ_DEPTH-1:0] array, entry_vec_t sel);
-    read_view = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      read_view = read_view | (array[i] & {$bits(sq_view_t) {sel[i]}});
-    end
-  endfunction
-
-  function automatic xdata_t read_data(xdata_t [SQ_DEPTH-1:0] array, entry_vec_t sel);
-    read_data = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      read_data = read_data | (array[i] & {XLEN{sel[i]}});
-    end
-  endfunction
-
   // ===========================================================================
   // Pointers and shared state
   // ===========================================================================
 
-  sq_ptr_t                   head_q;
-  sq_ptr_t                   head_d;
-  sq_ptr_t                   cmt_q;
-  sq_ptr_t                   cmt_d;
-  sq_ptr_t                   tail_q;
-  sq_ptr_t                   tail_d;
-  entry_vec_t                head_sel_q;
-  entry_vec_t                head_sel_d;
-  entry_vec_t                next_sel;
-  entry_vec_t                cmt_sel_q;
-  entry_vec_t                cmt_sel_d;
-  logic       [SQ_DEPTH-1:0] kill_q;
-  logic                      walk_q;
+  sq_ptr_t                                  head_q;
+  sq_ptr_t                                  head_d;
+  sq_ptr_t                                  cmt_q;
+  sq_ptr_t                                  cmt_d;
+  sq_ptr_t                                  tail_q;
+  sq_ptr_t                                  tail_d;
+  entry_vec_t                               head_sel_q;
+  entry_vec_t                               head_sel_d;
+  entry_vec_t                               next_sel;
+  entry_vec_t                               cmt_sel_q;
+  entry_vec_t                               cmt_sel_d;
+  logic       [ SQ_DEPTH-1:0]               kill_q;
+  logic                                     walk_q;
 
-  sq_ctrl_t   [SQ_DEPTH-1:0] ctrl;
-  sq_info_t   [SQ_DEPTH-1:0] info;
-  sq_addr_t   [SQ_DEPTH-1:0] addr;
-  xdata_t     [SQ_DEPTH-1:0] data;
-  logic       [SQ_DEPTH-1:0] valid_vec;
-  logic       [SQ_DEPTH-1:0] resolved_vec;
-  logic       [SQ_DEPTH-1:0] kill;
-  logic       [SQ_DEPTH-1:0] leave;
-  logic       [SQ_DEPTH-1:0] commit_we;
-  logic       [SQ_DEPTH-1:0] replay_req;
-  logic       [SQ_DEPTH-1:0] replay_grant;
-  logic       [SQ_DEPTH-1:0] cmpl_req;
-  logic       [SQ_DEPTH-1:0] cmpl_grant;
+  sq_entry_t  [ SQ_DEPTH-1:0]               entry;
+  logic       [ SQ_DEPTH-1:0]               valid_vec;
+  logic       [ SQ_DEPTH-1:0]               resolved_vec;
+  logic       [ SQ_DEPTH-1:0]               kill;
+  logic       [ SQ_DEPTH-1:0]               leave;
+  logic       [ SQ_DEPTH-1:0]               commit_we;
+  logic       [ SQ_DEPTH-1:0]               replay_req;
+  logic       [ SQ_DEPTH-1:0]               replay_grant;
+  logic       [ SQ_DEPTH-1:0]               cmpl_req;
+  logic       [ SQ_DEPTH-1:0]               cmpl_grant;
 
-  logic       [ CmtCntW-1:0] committed_cnt;
-  logic       [ CmtCntW-1:0] uncommitted_cnt;
-  logic       [         2:0] alloc_cnt;
-  logic       [         1:0] leave_cnt;
-  logic                      drain_atomic;
+  logic       [          1:0]               replay_pick_valid;
+  logic       [          1:0][SQ_DEPTH-1:0] replay_pick;
+  logic       [          1:0]               cmpl_pick_valid;
+  logic       [          1:0][SQ_DEPTH-1:0] cmpl_pick;
+  entry_vec_t [ReadPorts-1:0]               read_sel;
+  sq_entry_t  [ReadPorts-1:0]               read;
+
+  logic       [  CmtCntW-1:0]               committed_cnt;
+  logic       [  CmtCntW-1:0]               uncommitted_cnt;
+  logic       [          2:0]               alloc_cnt;
+  logic       [          1:0]               leave_cnt;
+  logic                                     drain_atomic;
 
   assign committed_cnt   = sq_age(cmt_q, head_q);
   assign uncommitted_cnt = sq_age(tail_q, cmt_q);
@@ -374,10 +351,12 @@ module hw_lsu_sq
       end
     end
 
-    assign ctrl[i]                = ctrl_q;
-    assign info[i]                = info_q;
-    assign addr[i]                = addr_q;
-    assign data[i]                = data_q;
+    assign entry[i].ctrl          = ctrl_q;
+    assign entry[i].info          = info_q;
+    assign entry[i].addr          = addr_q;
+    assign entry[i].data          = data_q;
+    assign entry[i].view          = view_o[i];
+    assign entry[i].idx           = SQ_IDX_W'(i);
     assign valid_vec[i]           = ctrl_q.valid;
     assign resolved_vec[i]        = ctrl_q.set_resolved;
 
@@ -403,6 +382,36 @@ module hw_lsu_sq
                                        && !ctrl_q.exc && !ctrl_q.tlb_wait))
     `HW_ASSERT_NEVER(a_commit_killed, commit_we[i] && kill[i])
     `HW_ASSERT_NEVER(a_committed_waits, ctrl_q.committed && (ctrl_q.tlb_wait || ctrl_q.in_pipe))
+  end
+
+  // ===========================================================================
+  // Read ports
+  // ===========================================================================
+
+  always_comb begin
+    read_sel[ReadHead] = head_sel_q;
+    read_sel[ReadNext] = next_sel;
+    for (int p = 0; p < ST_PIPES; p++) begin
+      read_sel[ReadReplay+p] = replay_pick[p];
+      read_sel[ReadPipe+p]   = decode(rd_ptr_i[p].idx);
+    end
+    for (int k = 0; k < CMPL_PORTS; k++) begin
+      read_sel[ReadCmpl+k] = cmpl_pick[k];
+    end
+    read_sel[ReadCommit] = cmt_sel_q;
+  end
+
+  for (genvar r = 0; r < ReadPorts; r++) begin : g_read
+    hw_onehot_mux #(
+        .Entries(SQ_DEPTH),
+        .Width  ($bits(sq_entry_t))
+    ) u_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .data_i  (entry),
+        .select_i(read_sel[r]),
+        .data_o  (read[r])
+    );
   end
 
   // ===========================================================================
@@ -465,23 +474,21 @@ module hw_lsu_sq
   assign cmt_d = sq_ptr_add(cmt_q, int'(retire_cnt_i));
 
   // SC and AMO were performed by the L1D, so they leave alone without a CSB write
-  assign drain_atomic = (committed_cnt != '0) && (read_info(info, head_sel_q).op != OP_STORE);
+  assign drain_atomic = (committed_cnt != '0) && (read[ReadHead].info.op != OP_STORE);
 
   always_comb begin
     csb_insert_o = '0;
     for (int k = 0; k < CSB_INSERT_W; k++) begin
-      entry_vec_t                    sel;
-      logic       [DW_IN_PAGE_W-1:0] dw_idx;
-      sel                        = (k == 0) ? head_sel_q : next_sel;
-      dw_idx                     = read_view(view_o, sel).dw_idx;
-      csb_insert_o[k].line       = {read_view(view_o, sel).ppn, dw_idx[DW_IN_PAGE_W-1:DwInLineW]};
-      csb_insert_o[k].dw_in_line = dw_idx[DwInLineW-1:0];
-      csb_insert_o[k].mask       = read_view(view_o, sel).mask;
-      csb_insert_o[k].data       = read_view(view_o, sel).data;
+      csb_insert_o[k].line = {
+        read[ReadHead+k].view.ppn, read[ReadHead+k].view.dw_idx[DW_IN_PAGE_W-1:DwInLineW]
+      };
+      csb_insert_o[k].dw_in_line = read[ReadHead+k].view.dw_idx[DwInLineW-1:0];
+      csb_insert_o[k].mask = read[ReadHead+k].view.mask;
+      csb_insert_o[k].data = read[ReadHead+k].view.data;
     end
-    csb_insert_o[0].valid = (committed_cnt != '0) && (read_info(info, head_sel_q).op == OP_STORE);
+    csb_insert_o[0].valid = (committed_cnt != '0) && (read[ReadHead].info.op == OP_STORE);
     csb_insert_o[1].valid = csb_insert_o[0].valid && (committed_cnt >= CmtCntW'(2)) &&
-        (read_info(info, next_sel).op == OP_STORE);
+        (read[ReadNext].info.op == OP_STORE);
   end
 
   always_comb begin
@@ -537,9 +544,7 @@ module hw_lsu_sq
 
   // A flush in the pick cycle is applied after the pick, to keep the ROB id compare off
   // the priority chain. Killed entries are the youngest, so only the later picks can die.
-  logic       [         1:0]               replay_pick_valid;
-  logic       [         1:0][SQ_DEPTH-1:0] replay_pick;
-  sq_replay_t [ST_PIPES-1:0]               replay_d;
+  sq_replay_t [ST_PIPES-1:0] replay_d;
 
   hw_lsu_sq_pick #(
       .Depth(SQ_DEPTH)
@@ -557,8 +562,8 @@ module hw_lsu_sq
   always_comb begin
     for (int p = 0; p < ST_PIPES; p++) begin
       replay_d[p].valid       = replay_pick_valid[p] && !(|(replay_pick[p] & kill));
-      replay_d[p].sq_ptr.idx  = encode(replay_pick[p]);
-      replay_d[p].sq_ptr.wrap = read_info(info, replay_pick[p]).wrap;
+      replay_d[p].sq_ptr.idx  = read[ReadReplay+p].idx;
+      replay_d[p].sq_ptr.wrap = read[ReadReplay+p].info.wrap;
     end
   end
 
@@ -578,25 +583,20 @@ module hw_lsu_sq
   // S0 read
   always_comb begin
     for (int p = 0; p < ST_PIPES; p++) begin
-      entry_vec_t sel;
-      sel              = decode(rd_ptr_i[p].idx);
-      rd_o[p].op       = read_info(info, sel).op;
-      rd_o[p].size     = read_info(info, sel).size;
-      rd_o[p].rob_id   = read_info(info, sel).rob_id;
-      rd_o[p].lq_tail  = read_info(info, sel).lq_tail;
-      rd_o[p].ssit_idx = read_info(info, sel).ssit_idx;
-      rd_o[p].tlb_wait = read_ctrl(ctrl, sel).tlb_wait;
-      rd_o[p].page     = read_addr(addr, sel).page;
-      rd_o[p].offset   = read_addr(addr, sel).offset;
+      rd_o[p].op       = read[ReadPipe+p].info.op;
+      rd_o[p].size     = read[ReadPipe+p].info.size;
+      rd_o[p].rob_id   = read[ReadPipe+p].info.rob_id;
+      rd_o[p].lq_tail  = read[ReadPipe+p].info.lq_tail;
+      rd_o[p].ssit_idx = read[ReadPipe+p].info.ssit_idx;
+      rd_o[p].tlb_wait = read[ReadPipe+p].ctrl.tlb_wait;
+      rd_o[p].page     = read[ReadPipe+p].addr.page;
+      rd_o[p].offset   = read[ReadPipe+p].addr.offset;
     end
   end
 
   // ===========================================================================
   // Completion
   // ===========================================================================
-
-  logic [1:0]               cmpl_pick_valid;
-  logic [1:0][SQ_DEPTH-1:0] cmpl_pick;
 
   hw_lsu_sq_pick #(
       .Depth(SQ_DEPTH)
@@ -618,7 +618,7 @@ module hw_lsu_sq
     end else begin
       for (int k = 0; k < CMPL_PORTS; k++) begin
         cmpl_valid_o[k]  <= cmpl_pick_valid[k] && !(|(cmpl_pick[k] & kill));
-        cmpl_rob_id_o[k] <= read_info(info, cmpl_pick[k]).rob_id;
+        cmpl_rob_id_o[k] <= read[ReadCmpl+k].info.rob_id;
       end
     end
   end
@@ -628,20 +628,21 @@ module hw_lsu_sq
   // ===========================================================================
 
   always_comb begin
-    head_view_o.valid = (uncommitted_cnt != '0) && read_ctrl(ctrl, cmt_sel_q).valid &&
-        !read_ctrl(ctrl, cmt_sel_q).head_done;
     head_view_o.sq_ptr = cmt_q;
-    head_view_o.op = read_info(info, cmt_sel_q).op;
-    head_view_o.rob_id = read_info(info, cmt_sel_q).rob_id;
-    head_view_o.addr_valid = read_ctrl(ctrl, cmt_sel_q).addr_valid;
-    head_view_o.data_valid = read_ctrl(ctrl, cmt_sel_q).data_valid;
-    head_view_o.exc = read_ctrl(ctrl, cmt_sel_q).exc;
-    head_view_o.cause = read_addr(addr, cmt_sel_q).cause;
-    head_view_o.split = read_ctrl(ctrl, cmt_sel_q).split;
-    head_view_o.page = read_addr(addr, cmt_sel_q).page;
-    head_view_o.offset = read_addr(addr, cmt_sel_q).offset;
-    head_view_o.size = read_info(info, cmt_sel_q).size;
-    head_view_o.data = read_data(data, cmt_sel_q);
+    head_view_o.op = read[ReadCommit].info.op;
+    head_view_o.rob_id = read[ReadCommit].info.rob_id;
+    head_view_o.addr_valid = read[ReadCommit].ctrl.addr_valid;
+    head_view_o.data_valid = read[ReadCommit].ctrl.data_valid;
+    head_view_o.exc = read[ReadCommit].ctrl.exc;
+    head_view_o.cause = read[ReadCommit].addr.cause;
+    head_view_o.split = read[ReadCommit].ctrl.split;
+    head_view_o.page = read[ReadCommit].addr.page;
+    head_view_o.offset = read[ReadCommit].addr.offset;
+    head_view_o.size = read[ReadCommit].info.size;
+    head_view_o.data = read[ReadCommit].data;
+
+    head_view_o.valid = (uncommitted_cnt != '0) && read[ReadCommit].ctrl.valid
+        && !read[ReadCommit].ctrl.head_done;
   end
 
   // ===========================================================================
@@ -667,8 +668,9 @@ module hw_lsu_sq
 
   for (genvar p = 0; p < ST_PIPES; p++) begin : g_pipe_check
     `HW_ASSERT(a_data_wrap,
-               data_valid_i[p] |-> (data_i[p].sq_ptr.wrap == info[data_i[p].sq_ptr.idx].wrap))
-    `HW_ASSERT(a_s1_wrap, s1_i[p].valid |-> (s1_i[p].sq_ptr.wrap == info[s1_i[p].sq_ptr.idx].wrap))
+               data_valid_i[p] |-> (data_i[p].sq_ptr.wrap == entry[data_i[p].sq_ptr.idx].info.wrap))
+    `HW_ASSERT(a_s1_wrap,
+               s1_i[p].valid |-> (s1_i[p].sq_ptr.wrap == entry[s1_i[p].sq_ptr.idx].info.wrap))
     `HW_ASSERT_NEVER(a_replay_with_issue, replay_o[p].valid && issue_ready_o[p])
     `HW_ASSERT_KNOWN(a_replay_known, replay_o[p].valid)
     `HW_ASSERT_KNOWN(a_cmpl_known, cmpl_valid_o[p])

@@ -306,14 +306,27 @@ module hw_lsu_ssp
   assign load_in_set  = |(load_copy_q & d1_in_set);
   assign store_in_set = |(store_copy_q & d1_in_set);
 
-  always_comb begin
-    load_ssid  = '0;
-    store_ssid = '0;
-    for (int i = 0; i < DISP_WIDTH; i++) begin
-      load_ssid  = load_ssid | (ram_rdata[i] & {SSID_W{load_copy_q[i]}});
-      store_ssid = store_ssid | (ram_rdata[i] & {SSID_W{store_copy_q[i]}});
-    end
-  end
+  hw_onehot_mux #(
+      .Entries(DISP_WIDTH),
+      .Width  (SSID_W)
+  ) u_load_ssid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (ram_rdata),
+      .select_i(load_copy_q),
+      .data_o  (load_ssid)
+  );
+
+  hw_onehot_mux #(
+      .Entries(DISP_WIDTH),
+      .Width  (SSID_W)
+  ) u_store_ssid (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (ram_rdata),
+      .select_i(store_copy_q),
+      .data_o  (store_ssid)
+  );
 
   always_comb begin
     first_write  = 1'b0;
@@ -380,14 +393,23 @@ module hw_lsu_ssp
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_copy_q  <= '0;
+      store_copy_q <= '0;
+    end else if (pend_take) begin
+      load_copy_q  <= load_copy;
+      store_copy_q <= store_copy;
+    end
+  end
+
+
   always_ff @(posedge clk_i) begin
     if (pend_accept) begin
       pend_q <= train_i;
     end
     if (pend_take) begin
-      work_q       <= pend_q;
-      load_copy_q  <= load_copy;
-      store_copy_q <= store_copy;
+      work_q <= pend_q;
     end
     if (decide) begin
       second_ssid_q <= first_ssid;
