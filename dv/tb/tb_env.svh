@@ -29,6 +29,9 @@ class tb_env;
   // Issue to writeback latency of pipe-port writebacks, by program index
   int unsigned  pipe_latency[int];
 
+  // Port values of the cycle that the models stepped on last
+  tb_sample_t   last_sample;
+
   function new(tb_cfg cfg, int unsigned seed);
     tb_random streams[7];
     this.cfg  = cfg;
@@ -240,6 +243,7 @@ class tb_env;
     tb_drive_t d;
     tb_cycle++;
     d = applied(drive_cur, s);
+    last_sample = s;
     if (d.flush_valid != drive_cur.flush_valid && rst_n) held_flushes++;
     if (!rst_n) begin
       if (!in_reset) enter_reset();

@@ -11,6 +11,20 @@ class tb_program;
   vaddr_t      pc_base;
   int unsigned loop_length;
 
+  // Store-set trace: the store that each aliasing load reads, by program index
+  int          alias_store [int];
+
+  // Wrong-path and flush-cycle slots are taken from here before random ones
+  tb_op_t      planted     [$];
+
+  typedef enum int {
+    ROLE_LOAD,
+    ROLE_STORE,
+    ROLE_BLOCKER,
+    ROLE_ALIAS_STORE,
+    ROLE_ALIAS_LOAD
+  } role_e;
+
   // Lines used in every mapped page, so that pages alias on their offsets
   localparam int unsigned HotLineIdx[5] = '{0, 1, 7, 33, 63};
   localparam vpn_t VpnBase = 52'h0_0004_0123_4;
@@ -186,6 +200,7 @@ class tb_program;
 
   function tb_op_t random_access();
     tb_op_t o;
+    if (planted.size() > 0) return planted.pop_front();
     o             = blank(rng.chance(60) ? OP_LOAD : OP_STORE);
     o.size        = random_size();
     o.va          = random_va(o.size);
@@ -264,6 +279,104 @@ class tb_program;
       o.size = SIZE_D;
       add(o);
       repeat (rng.range(1, 4)) add(random_access());
+    end
+  endfunction
+
+  // ===========================================================================
+  // Store-set trace
+  // ===========================================================================
+
+  // A loop body of body_loads loads and half as many stores, run for the given
+  // iterations with the same PCs each time. Each of the pairs segments starts
+  // with a blocker store and an aliasing store, both with late addresses, and
+  // holds one load of the aliasing store's doubleword a few operations later.
+  // Every other load reads a region that no store writes. The blocker keeps
+  // the aliasing store in the SQ for a while after its address resolves.
+  function void gen_store_sets(tb_page_table pt, int unsigned iterations,
+                               int unsigned body_loads, int unsigned pairs,
+                               int unsigned store_late, int unsigned blocker_late);
+    role_e       body       [$];
+    int unsigned pair_of    [$];
+    int unsigned loads_done;
+    int unsigned stores_done;
+    int unsigned segment_loads;
+    int unsigned segment_stores;
+
+    map_region(pt, 0, 4);
+    map_region(pt, 8, 4);
+    map_region(pt, 16, 4);
+    segment_loads  = body_loads / pairs - 1;
+    segment_stores = body_loads / 2 / pairs - 2;
+
+    // Body layout, fixed for every iteration
+    for (int unsigned k = 0; k < pairs; k++) begin
+      role_e       plain [$];
+      int unsigned distance;
+      for (int unsigned i = 0; i < segment_loads; i++) plain.push_back(ROLE_LOAD);
+      for (int unsigned i = 0; i < segment_stores; i++) plain.push_back(ROLE_STORE);
+      for (int i = plain.size() - 1; i > 0; i--) begin
+        int    j;
+        role_e swap;
+        j        = int'(rng.range(0, i));
+        swap     = plain[i];
+        plain[i] = plain[j];
+        plain[j] = swap;
+      end
+      distance = rng.range(1, 6);
+      plain.insert(distance, ROLE_ALIAS_LOAD);
+      body.push_back(ROLE_BLOCKER);
+      body.push_back(ROLE_ALIAS_STORE);
+      pair_of.push_back(k);
+      pair_of.push_back(k);
+      foreach (plain[i]) begin
+        body.push_back(plain[i]);
+        pair_of.push_back(k);
+      end
+    end
+
+    // Iterations, with the aliasing doubleword moving through its own slice
+    loads_done  = 0;
+    stores_done = 0;
+    for (int unsigned it = 0; it < iterations; it++) begin
+      int store_idx;
+      foreach (body[pos]) begin
+        tb_op_t      o;
+        int unsigned k;
+        vaddr_t      pair_va;
+        k       = pair_of[pos];
+        pair_va = region_va(16, k * 1024 + (it % 128) * 8);
+        case (body[pos])
+          ROLE_LOAD: begin
+            o = blank(OP_LOAD);
+            o.size = (loads_done % 3 == 1) ? SIZE_W : SIZE_D;
+            o.va = region_va(0, (loads_done * 8) % 16384);
+            o.is_unsigned = loads_done[1];
+            loads_done++;
+          end
+          ROLE_ALIAS_LOAD: begin
+            o = blank(OP_LOAD);
+            o.size = mem_size_e'(3 - k % 4);
+            o.va = (pair_va + vaddr_t'((k * 2) % 8)) & ~(vaddr_t'(tb_bytes(o.size)) - 64'd1);
+            o.is_unsigned = k[0];
+            alias_store[ops.size()] = store_idx;
+          end
+          default: begin
+            o = blank(OP_STORE);
+            o.size = SIZE_D;
+            o.data = rng.next();
+            o.va = region_va(8, (stores_done * 8) % 16384);
+            stores_done++;
+            if (body[pos] == ROLE_BLOCKER) o.issue_delay = blocker_late;
+            if (body[pos] == ROLE_ALIAS_STORE) begin
+              o.va          = pair_va;
+              o.issue_delay = store_late;
+              store_idx     = ops.size();
+            end
+          end
+        endcase
+        o.pc = pc_base + 64'(4 * pos);
+        add(o);
+      end
     end
   endfunction
 
