@@ -72,7 +72,7 @@ Microarchitecture Specification*.
      - Medium (target 3)
      - Each store records its LFST predecessor and is set-resolved only after
        it. Section "Store-set prediction".
-     - Not yet covered (store-set predictor and store queue)
+     - ``dv test dr5_set_order``
    * - DR-6
      - A flush compared the ROB ids of committed stores still in the SQ.
        Their retired ids had wrapped and looked younger than the flush point,
@@ -114,7 +114,7 @@ Microarchitecture Specification*.
      - A dependence counts only while the named entry is an older live store.
        Writes from killed or unallocated slots are dropped, and entries are
        cleared on set-resolve, leave and kill. Section "Store-set prediction".
-     - Not yet covered (store-set predictor)
+     - ``dv test dr10_stale_lfst``
    * - DR-11
      - The L1D write channel stalls on a write miss and performs writes in
        order, so one write miss is outstanding at a time. An 8-byte
@@ -132,7 +132,7 @@ Microarchitecture Specification*.
      - The CSB keeps allocation order, and the youngest overlapping entry
        forwards when it covers the load. Section "Disambiguation and
        forwarding".
-     - Not yet covered (committed store buffer)
+     - ``dv test dr12_csb_youngest``
    * - DR-13
      - On the target 1 mix, stores to distinct lines need 0.95 line writes a
        cycle, 95% of the single write port. Any bubble between writes stalls
@@ -147,7 +147,7 @@ Microarchitecture Specification*.
      - Low
      - Dispatch is held for the read cycle and for each write cycle of a
        training. Section "Store-set prediction".
-     - Not yet covered (store-set predictor)
+     - ``dv test dr14_training_hold``
    * - DR-15
      - Head busy fell at the atomic's writeback, before it retired. An
        interrupt in between flushed the head and the AMO was performed twice.
