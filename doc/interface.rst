@@ -152,9 +152,10 @@ following cycle.
 
 ``disp_ready_o`` is a flop. It is high only when at least four LQ entries and
 four SQ entries are free after the allocations of the current cycle, and it is
-low in the cycle after a flush and for two or three cycles each time the
-store-set predictor trains (it reads its table, then writes one or two
-entries). Slots presented in a cycle with ``flush_valid_i``
+low in the cycle after a flush and for one cycle per table write each time
+the store-set predictor trains (one or two writes). A training read costs one
+more low cycle only when the group of its cycle reads more than two table
+copies. Slots presented in a cycle with ``flush_valid_i``
 are never allocated, whatever ``disp_ready_o`` shows, because every such slot
 is younger than the flush point. For the same reason a dispatch group or an
 issue killed by a flush may be withdrawn in the flush cycle.
