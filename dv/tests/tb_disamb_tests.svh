@@ -29,10 +29,17 @@ class tb_disamb_tests extends tb_review_tests;
   longint      seen_false_waits;
   longint      seen_alias_waits;
   longint      seen_late_wakes;
+  longint      seen_stray_holds;
   bit          ready_history[longint];
+  bit          flush_history[longint];
+  longint      stores_retired[longint];
+  int unsigned lq_history[longint];
+  longint      sq_history[longint];
+  longint      last_request;
 
   function new(tb_test_base host);
     super.new(host);
+    last_request = -1;
   endfunction
 
   virtual function bit handles(string test);
@@ -73,12 +80,18 @@ class tb_disamb_tests extends tb_review_tests;
     seen_false_waits = 0;
     seen_alias_waits = 0;
     seen_late_wakes  = 0;
+    seen_stray_holds = 0;
   endfunction
 
   function void count_ports();
     tb_sample_t s;
     s = env.last_sample;
-    ready_history[tb_cycle] = s.disp_ready;
+    ready_history[tb_cycle]      = s.disp_ready;
+    flush_history[tb_cycle + 1]  = env.drive_cur.flush_valid;
+    stores_retired[tb_cycle]     = env.rob.retired_stores;
+    count_queues();
+    if (replays_seen > 0 && replay_cycles[replays_seen-1] == tb_cycle) last_request = tb_cycle;
+    if (!s.disp_ready && !hold_explained()) seen_stray_holds++;
     for (int p = 0; p < LD_PIPES; p++) begin
       if (s.ld_wb_valid[p]) classify(s.ld_wb[p].rob_id, 1'b1);
     end
@@ -107,6 +120,41 @@ class tb_disamb_tests extends tb_review_tests;
 
     // The wait must end at the set-resolve, not when the store leaves
     if (env.rob.find_prog(env.prog.alias_store[prog]) < 0) seen_late_wakes++;
+  endfunction
+
+  // Dispatch ready may be low after a flush, around a training, and when
+  // either queue is nearly full. The ready is a flop computed before the
+  // retirements of its own cycle are known, so the occupancy of the three
+  // cycles before counts. The SQ count takes in the stores retired in the
+  // last eight cycles, which can still wait for the CSB.
+  function bit hold_explained();
+    int unsigned lq_used;
+    longint      sq_used;
+    if (flush_history.exists(tb_cycle - 1) && flush_history[tb_cycle - 1]) return 1;
+    if (flush_history.exists(tb_cycle - 2) && flush_history[tb_cycle - 2]) return 1;
+    if (last_request >= 0 && tb_cycle - last_request <= 20) return 1;
+    if (!stores_retired.exists(tb_cycle - 8)) return 1;
+    for (longint c = tb_cycle - 3; c <= tb_cycle; c++) begin
+      if (!lq_history.exists(c)) return 1;
+      if (lq_history[c] + 8 > LQ_DEPTH) return 1;
+      if (sq_history[c] + stores_retired[c] - stores_retired[c - 8] + 8 > longint'(SQ_DEPTH)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function void count_queues();
+    int unsigned lq_used;
+    int unsigned sq_used;
+    lq_used = 0;
+    sq_used = 0;
+    foreach (env.rob.q[i]) begin
+      if (tb_rob::holds_lq(env.rob.q[i])) lq_used++;
+      if (tb_rob::holds_sq(env.rob.q[i])) sq_used++;
+    end
+    lq_history[tb_cycle] = lq_used;
+    sq_history[tb_cycle] = longint'(sq_used);
   endfunction
 
   function int unsigned ready_low(longint first, longint last);
@@ -250,10 +298,11 @@ class tb_disamb_tests extends tb_review_tests;
     $display("target 3: %0d loads after a warm-up of %0d iterations (%0d loads, %0d squashes)",
              delta.loads, WarmIterations, WarmIterations * BodyLoads, warm_squashes);
     tb_info($sformatf(
-            "window: %0d predicted waits, %0d of them by aliasing loads, %0d other parks",
+            "window: %0d predicted waits, %0d of them by aliasing loads, %0d other parks, %0d stray dispatch holds",
             delta.pred_waits,
             seen_alias_waits,
-            delta.other_parks
+            delta.other_parks,
+            seen_stray_holds
             ));
     if (!met) tb_error("target 3 missed: 1 squash per 1000 loads and 2% false waits");
 
@@ -282,6 +331,12 @@ class tb_disamb_tests extends tb_review_tests;
     end
     if (delta.other_parks != 0) begin
       tb_error($sformatf("%0d parks for reasons other than a predicted dependence", delta.other_parks));
+    end
+    if (seen_stray_holds != 0) begin
+      tb_error($sformatf(
+               "dispatch ready low in %0d cycles with no flush, training or full queue",
+               seen_stray_holds
+               ));
     end
     if (seen_late_wakes != 0) begin
       tb_error($sformatf(
