@@ -666,13 +666,14 @@ class tb_disamb_tests extends tb_review_tests;
   // ===========================================================================
 
   // The ROB delays the flush of each trained violation, so that the dispatch
-  // ready shows the training hold alone. A first training reads the SSIT and
-  // writes two entries, a join writes one.
+  // ready shows the training hold alone. Dispatch is idle, so the training
+  // read finds idle SSIT copies and only the writes hold dispatch: two for a
+  // first training, one for a join.
   task automatic dr14_training_hold();
     localparam int unsigned Rounds = 4;
     int          store   [Rounds];
     int          load    [Rounds];
-    int unsigned expected[Rounds] = '{3, 0, 2, 0};
+    int unsigned expected[Rounds] = '{2, 0, 1, 0};
     directed_cfg();
     build_env();
     env.prog.map_data_pages(env.pt, 2, 0);
@@ -727,11 +728,10 @@ class tb_disamb_tests extends tb_review_tests;
               "round %0d: dispatch ready low for %0d cycles around the training", r, held));
       if (held != expected[r]) begin
         tb_error($sformatf(
-                 "round %0d: dispatch held for %0d cycles by a training, %0d expected (read and %0d writes)",
+                 "round %0d: dispatch held for %0d cycles by a training, %0d expected (one per SSIT write)",
                  r,
                  held,
-                 expected[r],
-                 expected[r] - 1
+                 expected[r]
                  ));
       end
       idx = env.rob.find_prog(load[r]);
