@@ -30,6 +30,8 @@ class tb_disamb_tests extends tb_review_tests;
   longint      seen_alias_waits;
   longint      seen_late_wakes;
   longint      seen_stray_holds;
+
+  // Port and queue history, by cycle
   bit          ready_history[longint];
   bit          flush_history[longint];
   longint      stores_retired[longint];
