@@ -11,7 +11,9 @@ had no part in the plan and were given only the requirements and the plan.
 They worked concrete cases through it step by step, and each finding below is
 a failing case that they could show. A second reading of the plan found the
 cases DR-15 to DR-20. Every later change to the architecture is reviewed in
-the same way and adds its rows here.
+the same way and adds its rows here. The review of the change that lets the
+CSB hold entries back and, in the RVWMO build, drain out of order found the
+cases CSB-1 to CSB-3.
 
 The findings, their fixes and the tests that cover them are listed in the
 table below. Sections named in the fix column are those of the *Headway-LSU
@@ -198,3 +200,34 @@ Microarchitecture Specification*.
      - An SC with ``aq`` is a barrier, and holds younger loads until its
        response, success or failure. Section "Memory order".
      - ``dv test review_sc_aq``
+   * - CSB-1
+     - RVWMO: a doubleword store is sent in entry E1, and a word store to the
+       same line then allocates E2, which is also sent. The L1D performs E1
+       and then E2 but returns the done of E2 first. E2 is freed, and a
+       younger load of the doubleword forwards all eight bytes from E1, four
+       of them stale.
+     - High
+     - The done responses of one line arrive in acceptance order (*Interface
+       Specification*, section "L1D writes"), and the CSB asserts it
+       (``a_done_line_order``). Section "Memory order".
+     - assertion ``a_done_line_order`` in ``hw_lsu_csb``
+   * - CSB-2
+     - A sent entry stays valid after another hart takes and writes its
+       line, so a younger load forwards the overwritten value (message
+       passing, in which the reader has stored to the data location
+       earlier).
+     - High
+     - Ruled out by the rule that a write's done response precedes any later
+       invalidation of its line (*Interface Specification*, section "L1D
+       writes"), as for DR-19.
+     - ``dv test review_done_before_inval``
+   * - CSB-3
+     - An entry is selected in cycle 0 and loaded into the write output
+       register. A committed store to its line merges into it in the same
+       cycle, because only the entry being sent refused merges, and the
+       store's bytes are never written.
+     - High
+     - An entry takes no store from the cycle in which it is selected until
+       it is freed, and a store to its line allocates a new entry. Section
+       "Pipelines".
+     - assertion ``a_merge_sent`` in ``hw_lsu_csb``

@@ -321,17 +321,50 @@ accepted and dropped.
 4.4 L1D writes
 --------------
 
-The CSB sends one line write a cycle, ``l1d_wr_o`` = {CSB entry ID, line
-address, 64 data bytes, 64-bit byte mask}. Only masked bytes are written. The
-write channel's ready falls while a write waits for its line or for a free
-MSHR. Every accepted write is answered by one done response
-(``l1d_wr_done_valid_i``, ``l1d_wr_done_id_i``). The L1D contract is:
+The CSB sends at most one line write a cycle, ``l1d_wr_o`` = {CSB entry ID,
+line address, 64 data bytes, 64-bit byte mask}. Only masked bytes are
+written, and the mask is never empty. Every accepted write is answered by
+exactly one done response (``l1d_wr_done_valid_i``, ``l1d_wr_done_id_i``) in a
+later cycle, and the response frees the CSB entry. A write is performed by the
+cycle of its done response, and a load request made after that cycle returns
+the written bytes.
 
-* Accepted writes are performed in the order in which they were accepted.
-* A write is performed by the cycle of its done response. A load request made
-  after that cycle returns the written bytes.
+The order in which the L1D performs writes depends on the build, as given in
+the table below.
+
+======================== ============================ ========================
+Rule                     RVWMO build                  RVTSO build
+======================== ============================ ========================
+Writes to one line       performed in acceptance      performed in acceptance
+                         order                        order
+Writes to different      performed in any order, and  performed in acceptance
+lines                    a write that waits for its   order
+                         line or an MSHR is held in
+                         the L1D while later writes
+                         go ahead
+``l1d_wr_ready_i`` low   only when the L1D can hold   while a write waits for
+                         no more writes               its line or an MSHR, and
+                                                      when no more writes can
+                                                      be held
+======================== ============================ ========================
+
+In both builds the L1D must also meet the two rules below.
+
+* The done responses of the writes to one line are sent in the order in which
+  the writes were accepted. The CSB checks this with an assertion.
 * The done response of a write is sent at least one cycle before any later
   invalidation or eviction of its line is shown to the LSU.
+
+The RVWMO build also works with an L1D that meets the RVTSO contract, at a
+lower write rate when writes miss.
+
+The CSB holds an entry back for a few cycles so that later stores can merge
+into it, but the hold is bounded. Let cycle *A* be the cycle in which the CSB
+accepts the store that allocates an entry. The write of that entry is
+accepted no later than cycle *A* + 80 when, in every cycle from *A* to the
+acceptance, the L1D is online (``STATUS[24]``) and the write channel does not
+stall (``l1d_wr_valid_o`` high and ``l1d_wr_ready_i`` low). The CSB checks
+this bound with an assertion.
 
 ``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
 ahead of the write. It is a hint that the L1D may drop, with no response.
@@ -527,8 +560,9 @@ The two builds differ in the rules in the table below.
 ============================== ========================== ======================
 Rule                           RVWMO build                RVTSO build
 ============================== ========================== ======================
-CSB merge                      into the open entry of     into the youngest
+CSB merge                      into the unsent entry of   into the youngest
                                the same line              entry only
+CSB send order                 oldest ready entry first   first in, first out
 Write order to the L1D         any order across lines,    program order
                                program order per line
 Invalidation of a line read by marked, squashed when an   the oldest such load

@@ -247,17 +247,29 @@ to the CSB each cycle in order, and an accepted entry leaves the SQ. The
 second is accepted only with the first. A committed SC or AMO leaves alone
 and without a CSB insert, because the L1D has already performed it.
 
-A store merges into an open CSB entry of the same line or takes a free
-entry, by the rules of Section 9.1, and two inserts to one line in the same
-cycle merge with each other. The CSB keeps the allocation order of its
-entries in an age matrix. The oldest entry that has not been sent is the
-send candidate, and it stops taking stores from the first cycle in which it
-is the candidate, so that no merge is lost from a write being loaded. The
-candidate is loaded into the write output register in
-every cycle in which the register is empty or its write is accepted, so
-writes leave with no bubble between entries. An entry is freed by the done
-response that carries its ID. The CSB accept does not depend on the write
-channel's ready.
+A store merges into a CSB entry of the same line or takes a free entry, by
+the rules of Section 9.1, and two inserts to one line in the same cycle merge
+with each other. The CSB keeps the allocation order of its entries in an age
+matrix. A new entry is held back so that later stores can merge into it, and
+it becomes a send candidate once it is ready (Section 9.1). The CSB accept
+does not depend on the write channel's ready.
+
+The write output stage has two registers. The write register drives the
+write channel, and the spill register holds the index of one selected entry.
+The send candidate is selected in every cycle in which the L1D is online and
+the spill register is empty. It is loaded into the write register when that
+register is empty or its write is accepted, and into the spill register
+otherwise. A waiting spill index moves into the write register first, so
+writes leave in selection order. With a ready L1D the spill register stays
+empty and one write leaves every cycle, with no bubble between entries. The
+selection is made from flops only, so the write channel's ready drives just
+the load enables of the two registers.
+
+An entry takes no store from the cycle in which it is selected until it is
+freed, and a store to its line then allocates a new entry. A store written in
+the selection cycle would otherwise miss the write register and be lost. The
+entry's data and mask therefore stay fixed while its index waits in the spill
+register. An entry is freed by the done response that carries its ID.
 
 4. Storage
 ==========
@@ -275,7 +287,8 @@ Structure         Entries Kept in
 LQ                64      flops
 SQ                48      flops
 CSB               16      flops, line address, 64 data bytes, 64-bit byte
-                          mask and an age matrix row per entry
+                          mask, an age matrix row, a ready flag and two
+                          hold-back counters per entry
 LFST              64      flops, a valid bit and an SQ pointer per entry
 SSIT              2,048   four one-port RAM copies of 6-bit set IDs, valid
                           bits in 2,048 flops
@@ -663,12 +676,67 @@ built.
 9.1 CSB merge and drain
 -----------------------
 
-In the RVWMO build a store merges into the open entry of its line, of which
-there is at most one, and the second store of a cycle can merge into another
-line's entry. In the RVTSO build only the youngest entry is open, and a store
-merges into it only when the line matches. Both builds send the oldest
-unsent entry, which meets the strict first-in, first-out order of the RVTSO
-build and is one of the orders that the RVWMO build allows.
+A CSB entry is unsent from its allocation until it is selected (Section
+3.4), and sent from then until it is freed. The builds merge and send by the
+rules in the table below.
+
+===================== ================================ =======================
+Rule                  RVWMO build                      RVTSO build
+===================== ================================ =======================
+Merge target          the unsent entry of the store's  the youngest entry, if
+                      line, of which there is at most  it is unsent and of the
+                      one                              store's line
+Second store of a     merges into the unsent entry of  merges only with the
+cycle                 its own line, which need not be  first store of the
+                      the first store's                same line
+Send candidate        the oldest ready entry, passing  the oldest unsent
+                      older entries that are still     entry, once it is
+                      held back                        ready
+===================== ================================ =======================
+
+In the RVWMO build a store to a line whose entry is sent allocates a new
+entry, so the entries of one line are selected in allocation order. The
+write output stage keeps that order, and the L1D returns the done responses
+of one line in acceptance order, so the entries of a line are also freed in
+allocation order. Entries of different lines are freed in any order.
+
+Each entry has a ready flag that is cleared at allocation. It is set at the
+end of any cycle in which one of the conditions in the table below holds,
+and it stays set until the entry is freed. A ready entry still takes stores
+until it is selected.
+
+============================================ ======= ==========================
+Condition                                    Build   Entry ready from
+============================================ ======= ==========================
+Byte mask full                               both    second cycle after the
+                                                     store that fills it
+No store taken for four cycles               both    cycle *W* + 5
+A younger entry allocated                    RVTSO   cycle after that
+                                                     allocation
+Allocated 64 cycles ago                      both    cycle *A* + 64
+Fewer than two entries free                  both    cycle after a cycle with
+                                                     fewer than two free
+A load waits on the entry (``load_wait_i``)  both    cycle after the bit is
+                                                     seen high
+Drain request (``drain_req_i``)              both    cycle after the request
+                                                     is seen high
+============================================ ======= ==========================
+
+In the table *A* is the cycle in which the entry was allocated and *W* is the
+cycle of its last store, counting the allocation as a store. The free count
+excludes entries within their reuse delay (Section 4.5). The load wait and
+drain request inputs are registered in the LQ and the ordering unit, so each
+adds one more cycle from the event that raises it. In the RVTSO build an
+entry is ready from the cycle after the next allocation, so only the
+youngest entry is held back for longer.
+
+The visibility bound of the *Interface Specification*, section "L1D writes",
+follows from the age condition. In cycle *A* + 64 the entry is ready, and so
+is every older entry, of which there are at most 15. If the write channel
+does not stall from cycle *A* on, the spill register is empty from cycle
+*A* + 1, and a ready entry is selected in every cycle. The older entries and
+then this one are therefore selected by cycle *A* + 79, and its write is
+accepted in cycle *A* + 80.
 
 9.2 Invalidations and evictions
 -------------------------------
@@ -762,7 +830,7 @@ split accesses as two halves is not built (Section 12). A misaligned LR raises
 10. Flow control and reset
 ==========================
 
-Back-pressure runs from the L1D write channel to the CSB output register, then
+Back-pressure runs from the L1D write channel to the CSB output stage, then
 to the SQ drain, then to the dispatch ready. Loads never block stores. Every
 wait has a wake event that does not depend on a younger operation, and the
 operation at the ROB head always makes progress, except a split access while
@@ -775,7 +843,9 @@ that is low in reset and goes high in the cycle after ``l1d_idle_i`` is first
 seen high. Until then no load request, write, prefetch or atomic is sent, and
 every miss data transfer and write done response is dropped. A load that
 reaches L3 while the L1D is offline parks with ``WAIT_MSHR`` and is replayed
-when the flop sets.
+when the flop sets. The CSB drops its entries at reset, so committed stores
+not yet written are lost. It accepts stores from the first cycle after reset
+and holds them until the L1D is online.
 
 11. Budgets
 ===========
@@ -798,6 +868,10 @@ Throughput                 2 loads, 2 store addresses, 2 store data,
                            4 dispatches, 2 store commits and 1 line write a
                            cycle, each sustained with no bubble
 Violation report           2 cycles after the store address is written
+CSB send select            oldest ready entry through the age matrix, from
+                           flops, in one cycle and not behind the write
+                           channel's ready
+Sequential store stream    one line write per full line with a ready L1D
 Size                       about 33,000 flops and 200,000 cells, above the
                            40,000 cells that layout takes whole
 ========================== ==================================================
