@@ -44,11 +44,17 @@ module hw_lsu_csb
   localparam int unsigned LINE_BITS   = LINE_BYTES * 8;
   localparam int unsigned DW_PER_LINE = LINE_BYTES / 8;
   localparam logic        TSO         = (MemModel == MM_RVTSO);
+  localparam int unsigned IDLE_LIMIT  = 4;
+  localparam int unsigned AGE_LIMIT   = 64;
+  localparam int unsigned IDLE_W      = $clog2(IDLE_LIMIT + 1);
+  localparam int unsigned AGE_W       = $clog2(AGE_LIMIT);
   // verilog_format: on
 
   typedef logic [CSB_DEPTH-1:0] entry_vec_t;
   typedef logic [LINE_BYTES-1:0] line_mask_t;
   typedef logic [LINE_BITS-1:0] line_data_t;
+  typedef logic [IDLE_W-1:0] idle_count_t;
+  typedef logic [AGE_W-1:0] age_count_t;
 
   function automatic csb_idx_t onehot_to_idx(entry_vec_t onehot);
     onehot_to_idx = '0;
@@ -82,6 +88,7 @@ module hw_lsu_csb
   entry_vec_t                                valid_q;
   entry_vec_t                                open_q;
   entry_vec_t                                sent_q;
+  entry_vec_t                                ready_q;
   entry_vec_t [          1:0]                freed_q;
   logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] older_q;
   logic                                      online_q;
@@ -94,28 +101,32 @@ module hw_lsu_csb
   // Drain select
   // ===========================================================================
 
-  // The oldest unsent entry is the send candidate in both builds. It stops
-  // taking stores in the cycle it first becomes the candidate, whether or not
-  // the write channel takes it, so the output stage never misses a merge and
-  // accept_o does not depend on l1d_wr_ready_i.
   entry_vec_t unsent;
+  entry_vec_t ready_unsent;
   entry_vec_t send_sel;
-  logic       send_any;
+  entry_vec_t selected;
   csb_idx_t   send_idx;
+  logic       select;
   logic       wr_valid_q;
-  logic       load_out;
+  logic       spill_valid_q;
 
-  assign unsent = valid_q & ~sent_q;
+  assign unsent       = valid_q & ~sent_q;
+  assign ready_unsent = unsent & ready_q;
 
+  // RVWMO passes older entries that are still held back, RVTSO waits for them
   always_comb begin
     for (int i = 0; i < CSB_DEPTH; i++) begin
-      send_sel[i] = unsent[i] && !(|(unsent & older_q[i]));
+      if (TSO) begin
+        send_sel[i] = ready_unsent[i] && !(|(unsent & older_q[i]));
+      end else begin
+        send_sel[i] = ready_unsent[i] && !(|(ready_unsent & older_q[i]));
+      end
     end
   end
 
-  assign send_any = |unsent;
+  assign select   = online_q && !spill_valid_q && (send_sel != '0);
+  assign selected = select ? send_sel : '0;
   assign send_idx = onehot_to_idx(send_sel);
-  assign load_out = online_q && send_any && (!wr_valid_q || l1d_wr_ready_i);
 
   // ===========================================================================
   // Insert
@@ -134,8 +145,9 @@ module hw_lsu_csb
   logic                          join1;
   logic                          alloc1;
 
-  // Only the youngest entry is ever open in the RVTSO build
-  assign mergeable = valid_q & open_q & ~send_sel;
+  // An entry selected in this cycle is already on its way to the write
+  // register, so a store to its line must allocate a new entry.
+  assign mergeable = valid_q & open_q & ~selected;
 
   always_comb begin
     for (int k = 0; k < CSB_INSERT_W; k++) begin
@@ -241,7 +253,6 @@ module hw_lsu_csb
   // ===========================================================================
 
   entry_vec_t done_vec;
-  entry_vec_t loaded;
   entry_vec_t youngest_new;
 
   // Done responses that arrive before the L1D is online belong to writes made
@@ -253,7 +264,6 @@ module hw_lsu_csb
     end
   end
 
-  assign loaded       = load_out ? send_sel : '0;
   assign youngest_new = (new1 != '0) ? new1 : new0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -264,13 +274,13 @@ module hw_lsu_csb
       freed_q <= '0;
     end else begin
       valid_q    <= (valid_q & ~done_vec) | alloc_vec;
-      sent_q     <= (sent_q | loaded) & ~done_vec & ~alloc_vec;
+      sent_q     <= (sent_q | selected) & ~done_vec & ~alloc_vec;
       freed_q[0] <= done_vec;
       freed_q[1] <= freed_q[0];
       if (TSO && (alloc_vec != '0)) begin
         open_q <= youngest_new;
       end else begin
-        open_q <= (open_q & ~send_sel) | alloc_vec;
+        open_q <= (open_q & ~selected) | alloc_vec;
       end
     end
   end
@@ -293,27 +303,99 @@ module hw_lsu_csb
   end
 
   // ===========================================================================
+  // Hold-back
+  // ===========================================================================
+
+  entry_vec_t                  written;
+  entry_vec_t                  hold_end;
+  entry_vec_t                  mask_full;
+  logic                        younger_alloc;
+  idle_count_t [CSB_DEPTH-1:0] idle_q;
+  age_count_t  [CSB_DEPTH-1:0] age_q;
+
+  assign written       = target0 | target1;
+  assign younger_alloc = TSO && (alloc_vec != '0);
+
+  always_comb begin
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      mask_full[i] = &entry_mask[i];
+      hold_end[i]  = mask_full[i]
+                  || ((idle_q[i] == idle_count_t'(IDLE_LIMIT)) && !written[i])
+                  || (age_q[i] == age_count_t'(AGE_LIMIT - 1))
+                  || younger_alloc
+                  || !two_free
+                  || load_wait_i[i]
+                  || drain_req_i;
+    end
+  end
+
+  // Both counters read 1 in the cycle after a reset of the count, so a
+  // condition seen in cycle A + 63 makes the entry ready in cycle A + 64.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+      idle_q  <= '0;
+      age_q   <= '0;
+    end else begin
+      for (int i = 0; i < CSB_DEPTH; i++) begin
+        if (alloc_vec[i]) begin
+          ready_q[i] <= TSO && new0[i] && (new1 != '0);
+          age_q[i]   <= age_count_t'(1);
+        end else begin
+          ready_q[i] <= valid_q[i] && (ready_q[i] || hold_end[i]);
+          if (age_q[i] != age_count_t'(AGE_LIMIT - 1)) begin
+            age_q[i] <= age_q[i] + age_count_t'(1);
+          end
+        end
+        if (written[i]) begin
+          idle_q[i] <= idle_count_t'(1);
+        end else if (idle_q[i] != idle_count_t'(IDLE_LIMIT)) begin
+          idle_q[i] <= idle_q[i] + idle_count_t'(1);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Write output stage
   // ===========================================================================
 
-  l1d_wr_t wr_q;
+  // The spill register holds a selection made while the write register was
+  // stalled. Selection waits for it to empty, so it never depends on the
+  // write channel's ready.
+  l1d_wr_t  wr_q;
+  csb_idx_t spill_idx_q;
+  csb_idx_t wr_src;
+  logic     wr_free;
+  logic     wr_load;
+
+  assign wr_free = !wr_valid_q || l1d_wr_ready_i;
+  assign wr_load = wr_free && (spill_valid_q || select);
+  assign wr_src  = spill_valid_q ? spill_idx_q : send_idx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-    end else if (load_out) begin
-      wr_valid_q <= 1'b1;
-    end else if (l1d_wr_ready_i) begin
-      wr_valid_q <= 1'b0;
+      wr_valid_q    <= 1'b0;
+      spill_valid_q <= 1'b0;
+    end else begin
+      if (wr_load) begin
+        wr_valid_q <= 1'b1;
+      end else if (l1d_wr_ready_i) begin
+        wr_valid_q <= 1'b0;
+      end
+      spill_valid_q <= !wr_free && (spill_valid_q || select);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_out) begin
-      wr_q.id   <= send_idx;
-      wr_q.line <= entry_line[send_idx];
-      wr_q.data <= entry_data[send_idx];
-      wr_q.mask <= entry_mask[send_idx];
+    if (wr_load) begin
+      wr_q.id   <= wr_src;
+      wr_q.line <= entry_line[wr_src];
+      wr_q.data <= entry_data[wr_src];
+      wr_q.mask <= entry_mask[wr_src];
+    end
+    if (select && !wr_free) begin
+      spill_idx_q <= send_idx;
     end
   end
 
@@ -380,43 +462,123 @@ module hw_lsu_csb
   `HW_ASSERT_NEVER(a_open_live, |(open_q & ~unsent))
   `HW_ASSERT_NEVER(a_sent_live, |(sent_q & ~valid_q))
   `HW_ASSERT_NEVER(a_alloc_busy, |(alloc_vec & ~free))
+  `HW_ASSERT_NEVER(a_merge_sent, |(written & ~alloc_vec & (sent_q | selected)))
+  `HW_ASSERT_NEVER(a_spill_alone, spill_valid_q && !wr_valid_q)
   `HW_ASSERT_ONEHOT0(a_send_onehot, send_sel)
   `HW_ASSERT_ONEHOT0(a_target0_onehot, target0)
   `HW_ASSERT_ONEHOT0(a_target1_onehot, target1)
   if (TSO) begin : g_assert_tso
     `HW_ASSERT_ONEHOT0(a_one_open, open_q)
+  end else begin : g_assert_wmo
+    `HW_ASSERT_NEVER(a_open_unsent, open_q != unsent)
   end
 
+  `HW_COVER(c_spill, spill_valid_q)
+  `HW_COVER(c_held_back, (unsent != '0) && (ready_unsent == '0))
+
 `ifndef SYNTHESIS
-  // Entries are sent in allocation order, and one line has one open entry
-  logic order_error;
-  logic open_line_error;
-  logic age_error;
-  logic done_unsent;
+  // Write acceptance and the visibility bound, per entry
+  localparam int unsigned VISIBLE_LIMIT = AGE_LIMIT + CSB_DEPTH;
 
-  assign done_unsent = !valid_q[l1d_done_id_i]
-                    || !sent_q[l1d_done_id_i]
-                    || (wr_valid_q && (wr_q.id == l1d_done_id_i));
+  entry_vec_t accepted_q;
+  entry_vec_t unbounded_q;
+  int unsigned life_q[CSB_DEPTH];
+  logic        wr_fire;
+  logic        wr_stall;
 
-  always_comb begin
-    order_error     = 1'b0;
-    open_line_error = 1'b0;
-    age_error       = 1'b0;
-    for (int i = 0; i < CSB_DEPTH; i++) begin
-      for (int j = 0; j < CSB_DEPTH; j++) begin
-        if (i != j && valid_q[i] && valid_q[j]) begin
-          order_error |= sent_q[i] && !sent_q[j] && !older_q[j][i];
-          open_line_error |= open_q[i] && open_q[j] && (entry_line[i] == entry_line[j]);
-          age_error |= older_q[i][j] == older_q[j][i];
+  assign wr_fire  = l1d_wr_valid_o && l1d_wr_ready_i;
+  assign wr_stall = l1d_wr_valid_o && !l1d_wr_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q  <= '0;
+      unbounded_q <= '0;
+      for (int i = 0; i < CSB_DEPTH; i++) begin
+        life_q[i] <= 0;
+      end
+    end else begin
+      for (int i = 0; i < CSB_DEPTH; i++) begin
+        if (alloc_vec[i]) begin
+          accepted_q[i]  <= 1'b0;
+          unbounded_q[i] <= wr_stall || !online_q;
+          life_q[i]      <= 1;
+        end else begin
+          accepted_q[i]  <= accepted_q[i] || (wr_fire && (wr_q.id == csb_idx_t'(i)));
+          unbounded_q[i] <= unbounded_q[i] || wr_stall || !online_q;
+          if (life_q[i] <= VISIBLE_LIMIT) begin
+            life_q[i] <= life_q[i] + 1;
+          end
         end
       end
     end
   end
 
-  `HW_ASSERT_NEVER(a_done_unsent, online_q && l1d_done_valid_i && done_unsent)
-  `HW_ASSERT_NEVER(a_send_order, order_error)
+  logic visible_late;
+
+  always_comb begin
+    visible_late = 1'b0;
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      visible_late |= valid_q[i] && !accepted_q[i] && !unbounded_q[i]
+                   && (life_q[i] > VISIBLE_LIMIT);
+    end
+  end
+
+  // Order invariants over entry pairs
+  logic fifo_error;
+  logic line_send_error;
+  logic open_line_error;
+  logic age_error;
+  logic accept_order_error;
+  logic done_line_error;
+
+  always_comb begin
+    fifo_error         = 1'b0;
+    line_send_error    = 1'b0;
+    open_line_error    = 1'b0;
+    age_error          = 1'b0;
+    accept_order_error = 1'b0;
+    done_line_error    = 1'b0;
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      for (int j = 0; j < CSB_DEPTH; j++) begin
+        if (i != j && valid_q[i] && valid_q[j]) begin
+          fifo_error |= sent_q[i] && !sent_q[j] && !older_q[j][i];
+          line_send_error |= sent_q[i] && !sent_q[j] && older_q[i][j]
+                          && (entry_line[i] == entry_line[j]);
+          open_line_error |= open_q[i] && open_q[j] && (entry_line[i] == entry_line[j]);
+          age_error |= older_q[i][j] == older_q[j][i];
+          accept_order_error |= wr_fire && (wr_q.id == csb_idx_t'(i)) && older_q[i][j]
+                             && !accepted_q[j];
+          done_line_error |= online_q && l1d_done_valid_i && (l1d_done_id_i == csb_idx_t'(i))
+                          && older_q[i][j] && (entry_line[i] == entry_line[j]);
+        end
+      end
+    end
+  end
+
+  // RVWMO selection that passes an entry still held back
+  logic pass_held;
+
+  always_comb begin
+    pass_held = 1'b0;
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      pass_held |= selected[i] && |(unsent & ~ready_q & older_q[i]);
+    end
+  end
+
+  `HW_ASSERT_NEVER(a_done_unsent,
+                   online_q && l1d_done_valid_i
+                   && !(valid_q[l1d_done_id_i] && accepted_q[l1d_done_id_i]))
+  `HW_ASSERT_NEVER(a_done_line_order, done_line_error)
+  `HW_ASSERT_NEVER(a_visibility, visible_late)
+  `HW_ASSERT_NEVER(a_line_send_order, line_send_error)
   `HW_ASSERT_NEVER(a_open_line_unique, open_line_error)
   `HW_ASSERT_NEVER(a_age_consistent, age_error)
+  if (TSO) begin : g_order_tso
+    `HW_ASSERT_NEVER(a_send_order, fifo_error)
+    `HW_ASSERT_NEVER(a_tso_accept_order, accept_order_error)
+  end else begin : g_order_wmo
+    `HW_COVER(c_pass_held, pass_held)
+  end
 `endif
 
 endmodule
