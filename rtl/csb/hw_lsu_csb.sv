@@ -477,8 +477,10 @@ module hw_lsu_csb
   `HW_COVER(c_held_back, (unsent != '0) && (ready_unsent == '0))
 
 `ifndef SYNTHESIS
-  // Write acceptance and the visibility bound, per entry
-  localparam int unsigned VISIBLE_LIMIT = AGE_LIMIT + CSB_DEPTH;
+  // Write acceptance and the visibility bound, per entry. The bound is the
+  // specified figure, kept apart from AGE_LIMIT so that a change of the
+  // hold-back cannot move it.
+  localparam int unsigned VISIBLE_LIMIT = 80;
 
   entry_vec_t accepted_q;
   entry_vec_t unbounded_q;
