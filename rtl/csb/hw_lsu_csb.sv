@@ -329,8 +329,8 @@ module hw_lsu_csb
     end
   end
 
-  // Both counters read 1 in the cycle after a reset of the count, so a
-  // condition seen in cycle A + 63 makes the entry ready in cycle A + 64.
+  // Both counters restart at 1, so the age seen in cycle A + 63 makes an entry
+  // allocated in cycle A ready in cycle A + 64.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
