@@ -13,7 +13,7 @@ a failing case that they could show. A second reading of the plan found the
 cases DR-15 to DR-20. Every later change to the architecture is reviewed in
 the same way and adds its rows here. The review of the change that lets the
 CSB hold entries back and, in the RVWMO build, drain out of order found the
-cases CSB-1 to CSB-3.
+cases numbered from CSB-1 on.
 
 The findings, their fixes and the tests that cover them are listed in the
 table below. Sections named in the fix column are those of the *Headway-LSU
@@ -231,3 +231,14 @@ Microarchitecture Specification*.
        it is freed, and a store to its line allocates a new entry. Section
        "Pipelines".
      - assertion ``a_merge_sent`` in ``hw_lsu_csb``
+   * - CSB-4
+     - An entry is allocated in cycle *A* behind 15 older unsent entries,
+       with a ready L1D. Its age condition "allocated 64 cycles ago" first
+       holds in *A* + 64 and sets the ready flag at the end of that cycle,
+       so the specification allows acceptance in *A* + 81. The RTL makes the
+       entry ready in *A* + 64 and the bound is *A* + 80.
+     - Low
+     - The condition is given as the age count, which reaches 63 in cycle
+       *A* + 63, so the table, the derivation and the RTL agree on ready
+       from *A* + 64. Section "Memory order".
+     - assertion ``a_visibility`` in ``hw_lsu_csb``

@@ -713,7 +713,7 @@ Byte mask full                               both    second cycle after the
 No store taken for four cycles               both    cycle *W* + 5
 A younger entry allocated                    RVTSO   cycle after that
                                                      allocation
-Allocated 64 cycles ago                      both    cycle *A* + 64
+Age count at 63 (cycle *A* + 63)             both    cycle *A* + 64
 Fewer than two entries free                  both    cycle after a cycle with
                                                      fewer than two free
 A load waits on the entry (``load_wait_i``)  both    cycle after the bit is
@@ -723,7 +723,8 @@ Drain request (``drain_req_i``)              both    cycle after the request
 ============================================ ======= ==========================
 
 In the table *A* is the cycle in which the entry was allocated and *W* is the
-cycle of its last store, counting the allocation as a store. The free count
+cycle of its last store, counting the allocation as a store. The age count
+is 1 in cycle *A* + 1, rises by one a cycle and stops at 63. The free count
 excludes entries within their reuse delay (Section 4.5). The load wait and
 drain request inputs are registered in the LQ and the ordering unit, so each
 adds one more cycle from the event that raises it. In the RVTSO build an
@@ -731,10 +732,11 @@ entry is ready from the cycle after the next allocation, so only the
 youngest entry is held back for longer.
 
 The visibility bound of the *Interface Specification*, section "L1D writes",
-follows from the age condition. In cycle *A* + 64 the entry is ready, and so
-is every older entry, of which there are at most 15. If the write channel
-does not stall from cycle *A* on, the spill register is empty from cycle
-*A* + 1, and a ready entry is selected in every cycle. The older entries and
+follows from the age condition, which holds in cycle *A* + 63. In cycle
+*A* + 64 the entry is ready, and so is every older entry, of which there are
+at most 15. If the write channel does not stall from cycle *A* on, the spill
+register is empty from cycle *A* + 1, and a ready entry is selected in every
+cycle. The older entries and
 then this one are therefore selected by cycle *A* + 79, and its write is
 accepted in cycle *A* + 80.
 
