@@ -739,14 +739,21 @@ adds one more cycle from the event that raises it. In the RVTSO build an
 entry is ready from the cycle after the next allocation, so only the
 youngest entry is held back for longer.
 
-The visibility bound of the *Interface Specification*, section "L1D writes",
+The acceptance bound of the *Interface Specification*, section "L1D writes",
 follows from the age condition, which holds in cycle *A* + 63. In cycle
 *A* + 64 the entry is ready, and so is every older entry, of which there are
 at most 15. If the write channel does not stall from cycle *A* on, the spill
 register is empty from cycle *A* + 1, and a ready entry is selected in every
-cycle. The older entries and
-then this one are therefore selected by cycle *A* + 79, and its write is
-accepted in cycle *A* + 80.
+cycle. The older entries and then this one are therefore selected by cycle
+*A* + 79, and its write is accepted in cycle *A* + 80.
+
+Each cycle in which the write channel stalls or the L1D is offline costs one
+selection slot and moves the bound by one cycle. An index selected in a stall
+cycle waits in the spill register and is loaded in the first cycle after the
+stall, while selection pauses for that cycle. The next selection is loaded in
+the cycle after, so no further bubble follows. The assertion
+``a_visibility`` counts these cycles per entry from its allocation until its
+write is accepted.
 
 9.2 Invalidations and evictions
 -------------------------------
