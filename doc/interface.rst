@@ -336,17 +336,53 @@ accepted and dropped.
 4.4 L1D writes
 --------------
 
-The CSB sends one line write a cycle, ``l1d_wr_o`` = {CSB entry ID, line
-address, 64 data bytes, 64-bit byte mask}. Only masked bytes are written. The
-write channel's ready falls while a write waits for its line or for a free
-MSHR. Every accepted write is answered by one done response
-(``l1d_wr_done_valid_i``, ``l1d_wr_done_id_i``). The L1D contract is:
+The CSB sends at most one line write a cycle, ``l1d_wr_o`` = {CSB entry ID,
+line address, 64 data bytes, 64-bit byte mask}. Only masked bytes are
+written, and the mask is never empty. Every accepted write is answered by
+exactly one done response (``l1d_wr_done_valid_i``, ``l1d_wr_done_id_i``) in a
+later cycle, and the response frees the CSB entry. A write is performed by the
+cycle of its done response, and a load request made after that cycle returns
+the written bytes.
 
-* Accepted writes are performed in the order in which they were accepted.
-* A write is performed by the cycle of its done response. A load request made
-  after that cycle returns the written bytes.
+The order in which the L1D performs writes depends on the build, as given in
+the table below.
+
+======================== ============================ ========================
+Rule                     RVWMO build                  RVTSO build
+======================== ============================ ========================
+Writes to one line       performed in acceptance      performed in acceptance
+                         order                        order
+Writes to different      performed in any order, and  performed in acceptance
+lines                    a write that waits for its   order
+                         line or an MSHR is held in
+                         the L1D while later writes
+                         go ahead
+``l1d_wr_ready_i`` low   only when the L1D can hold   while a write waits for
+                         no more writes               its line or an MSHR, and
+                                                      when no more writes can
+                                                      be held
+======================== ============================ ========================
+
+In both builds the L1D must also meet the two rules below.
+
+* The done responses of the writes to one line are sent in the order in which
+  the writes were accepted. The CSB checks this with an assertion.
 * The done response of a write is sent at least one cycle before any later
   invalidation or eviction of its line is shown to the LSU.
+
+The RVWMO build also works with an L1D that meets the RVTSO contract, at a
+lower write rate when writes miss.
+
+The CSB holds an entry back for a few cycles so that later stores can merge
+into it, but the hold is bounded. Let cycle *A* be the cycle in which the CSB
+accepts the store that allocates an entry, and let *S* be the number of
+cycles from *A* until the write's acceptance in which the write channel
+stalls (``l1d_wr_valid_o`` high and ``l1d_wr_ready_i`` low) or the L1D is
+offline (``STATUS[24]`` low). The write of that entry is accepted no later
+than cycle *A* + 80 + *S*, and the CSB checks this bound with an assertion.
+Acceptance is not visibility. The write is performed by the cycle of its done
+response, and the time from acceptance to the done response is bounded only
+by the L1D.
 
 ``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
 ahead of the write. It is a hint that the L1D may drop, with no response.
@@ -488,6 +524,15 @@ result is correct and a test must accept both.
    * - A store moves from the SQ to the CSB while a load searches
      - The store is seen by the load's search in exactly one of the SQ and
        the CSB, and the load forwards or waits as for either.
+   * - A committed store meets the unsent CSB entry of its line in the
+       cycle in which that entry is selected for the write channel
+     - The store does not merge. It allocates a new entry, which is written
+       after the selected one, or is not accepted in that cycle when no
+       entry is free.
+   * - Two stores to one line are committed to the CSB in the same cycle
+     - Both builds merge them into one entry, the unsent entry of the line if
+       the first store can merge into it and a new entry otherwise. Where
+       their bytes overlap the younger store's bytes are kept.
    * - A CSB entry is freed (done) while a load reads the L1D
      - A load whose L1 stage is in or before the done cycle sees the CSB
        entry. A load whose L1 stage is after it reads the written bytes
@@ -542,13 +587,30 @@ load is never given data from a younger store.
 8.2 Store visibility
 --------------------
 
+Committed stores reach the L1D as line writes of CSB entries. An entry is
+unsent from its allocation until it is selected for the write channel, and
+sent from then until its done response frees it. A store merges only into an
+unsent entry of its line, so a store to a line whose entry is selected in the
+same cycle or earlier allocates a new entry. A new entry is held back for
+merges and is selected only once it is ready, as defined in the
+*Microarchitecture Specification*, section "CSB merge and drain". Two stores
+committed to one line in one cycle are covered in Section 7.
+
 The two builds differ in the rules in the table below.
 
 ============================== ========================== ======================
 Rule                           RVWMO build                RVTSO build
 ============================== ========================== ======================
-CSB merge                      into the open entry of     into the youngest
-                               the same line              entry only
+CSB merge                      into the unsent entry of   into the youngest
+                               the store's line, of which entry, if it is
+                               there is at most one       unsent and of the
+                                                          store's line
+Second store of a cycle to     merges into the unsent     allocates a new entry
+another line                   entry of its line, or
+                               allocates
+CSB send order                 oldest ready entry first,  first in, first out,
+                               passing older entries      each entry once it is
+                               that are still held back   ready
 Write order to the L1D         any order across lines,    program order
                                program order per line
 Invalidation of a line read by marked, squashed when an   the oldest such load

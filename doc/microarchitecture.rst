@@ -250,17 +250,28 @@ to the CSB each cycle in order, and an accepted entry leaves the SQ. The
 second is accepted only with the first. A committed SC or AMO leaves alone
 and without a CSB insert, because the L1D has already performed it.
 
-A store merges into an open CSB entry of the same line or takes a free
-entry, by the rules of Section 9.1, and two inserts to one line in the same
-cycle merge with each other. The CSB keeps the allocation order of its
-entries in an age matrix. The oldest entry that has not been sent is the
-send candidate, and it stops taking stores from the first cycle in which it
-is the candidate, so that no merge is lost from a write being loaded. The
-candidate is loaded into the write output register in
-every cycle in which the register is empty or its write is accepted, so
-writes leave with no bubble between entries. An entry is freed by the done
-response that carries its ID. The CSB accept does not depend on the write
-channel's ready.
+A store merges into a CSB entry of its line or takes a free entry, by the
+rules of the *Interface Specification*, section "Store visibility". The CSB
+keeps the allocation order of its entries in an age matrix. A new entry is
+held back so that later stores can merge into it, and it becomes a send
+candidate once it is ready (Section 9.1). The CSB accept does not depend on
+the write channel's ready.
+
+The write output stage has two registers. The write register drives the
+write channel, and the spill register holds the index of one selected entry.
+The send candidate is selected in every cycle in which the L1D is online and
+the spill register is empty. It is loaded into the write register when that
+register is empty or its write is accepted, and into the spill register
+otherwise. A waiting spill index moves into the write register first, so
+writes leave in selection order. With a ready L1D the spill register stays
+empty and one write leaves every cycle, with no bubble between entries. The
+selection is made from flops only, so the write channel's ready drives just
+the load enables of the two registers.
+
+The merge compare leaves out the entry selected in the same cycle, because
+a store written into it then would miss the write register and be lost. The
+entry's data and mask therefore stay fixed while its index waits in the spill
+register. An entry is freed by the done response that carries its ID.
 
 4. Storage
 ==========
@@ -278,7 +289,8 @@ Structure         Entries Kept in
 LQ                64      flops
 SQ                48      flops
 CSB               16      flops, line address, 64 data bytes, 64-bit byte
-                          mask and an age matrix row per entry
+                          mask, an age matrix row, a ready flag and two
+                          hold-back counters per entry
 LFST              64      flops, a valid bit and an SQ pointer per entry
 SSIT              2,048   four one-port RAM copies of 6-bit set IDs, valid
                           bits in 2,048 flops
@@ -350,11 +362,19 @@ would not tell the responses apart.
 ---------------
 
 An SQ entry that leaves the SQ, and a CSB entry that is freed, keeps its
-contents and is not allocated again for two cycles. A load that matched the
+contents and is not allocated again for at least two cycles. A load that matched the
 entry in search stage 1 therefore still reads the same store in L2 and L3.
 The SQ counts a departed entry as free from the next cycle, and the
-registered dispatch ready adds the second cycle. The CSB keeps each freed
-entry out of its free vector for two cycles.
+registered dispatch ready adds the second cycle.
+
+The CSB keeps each freed entry out of its free vector for four cycles, and a
+store can allocate it in the fifth cycle after its done response at the
+earliest. A load whose L1 is in the done cycle *t* can park with
+``WAIT_CSB`` on the entry at the end of L4 (cycle *t* + 3). Its first wake
+check is made in *t* + 4 and its bit of ``load_wait_i`` is still high in
+*t* + 5, one cycle after the wake. Both must see the old entry gone. A wake
+check that found a new entry of the same index would make the load wait on
+it, and a wait bit seen by a new entry would end its hold-back early.
 
 4.6 SSIT RAM
 ------------
@@ -715,12 +735,70 @@ built.
 9.1 CSB merge and drain
 -----------------------
 
-In the RVWMO build a store merges into the open entry of its line, of which
-there is at most one, and the second store of a cycle can merge into another
-line's entry. In the RVTSO build only the youngest entry is open, and a store
-merges into it only when the line matches. Both builds send the oldest
-unsent entry, which meets the strict first-in, first-out order of the RVTSO
-build and is one of the orders that the RVWMO build allows.
+The merge rules of both builds, and the terms unsent and sent, are those of
+the *Interface Specification*, section "Store visibility". The send
+candidate is chosen by the rule in the table below.
+
+===================== ================================ =======================
+Rule                  RVWMO build                      RVTSO build
+===================== ================================ =======================
+Send candidate        the oldest ready entry, passing  the oldest unsent
+                      older entries that are still     entry, once it is
+                      held back                        ready
+===================== ================================ =======================
+
+In the RVWMO build a store to a line whose entry is sent allocates a new
+entry, so the entries of one line are selected in allocation order. The
+write output stage keeps that order, and the L1D returns the done responses
+of one line in acceptance order, so the entries of a line are also freed in
+allocation order. Entries of different lines are freed in any order.
+
+Each entry has a ready flag that is cleared at allocation. It is set at the
+end of any cycle in which one of the conditions in the table below holds,
+and it stays set until the entry is freed. A ready entry still takes stores
+until it is selected.
+
+============================================ ======= ==========================
+Condition                                    Build   Entry ready from
+============================================ ======= ==========================
+Byte mask full                               both    second cycle after the
+                                                     store that fills it
+No store taken for four cycles               both    cycle *W* + 5
+A younger entry allocated                    RVTSO   cycle after that
+                                                     allocation
+Age count at 63 (cycle *A* + 63)             both    cycle *A* + 64
+Fewer than two entries free                  both    cycle after a cycle with
+                                                     fewer than two free
+A load waits on the entry (``load_wait_i``)  both    cycle after the bit is
+                                                     seen high
+Drain request (``drain_req_i``)              both    cycle after the request
+                                                     is seen high
+============================================ ======= ==========================
+
+In the table *A* is the cycle in which the entry was allocated and *W* is the
+cycle of its last store, counting the allocation as a store. The age count
+is 1 in cycle *A* + 1, rises by one a cycle and stops at 63. The free count
+excludes entries within their reuse delay (Section 4.5). The load wait and
+drain request inputs are registered in the LQ and the ordering unit, so each
+adds one more cycle from the event that raises it. In the RVTSO build an
+entry is ready from the cycle after the next allocation, so only the
+youngest entry is held back for longer.
+
+The acceptance bound of the *Interface Specification*, section "L1D writes",
+follows from the age condition, which holds in cycle *A* + 63. In cycle
+*A* + 64 the entry is ready, and so is every older entry, of which there are
+at most 15. If the write channel does not stall from cycle *A* on, the spill
+register is empty from cycle *A* + 1, and a ready entry is selected in every
+cycle. The older entries and then this one are therefore selected by cycle
+*A* + 79, and its write is accepted in cycle *A* + 80.
+
+Each cycle in which the write channel stalls or the L1D is offline costs one
+selection slot and moves the bound by one cycle. An index selected in a stall
+cycle waits in the spill register and is loaded in the first cycle after the
+stall, while selection pauses for that cycle. The next selection is loaded in
+the cycle after, so no further bubble follows. The assertion
+``a_visibility`` counts these cycles per entry from its allocation until its
+write is accepted.
 
 9.2 Invalidations and evictions
 -------------------------------
@@ -818,7 +896,7 @@ split accesses as two halves is not built (Section 12). A misaligned LR raises
 10. Flow control and reset
 ==========================
 
-Back-pressure runs from the L1D write channel to the CSB output register, then
+Back-pressure runs from the L1D write channel to the CSB output stage, then
 to the SQ drain, then to the dispatch ready. Loads never block stores. Every
 wait has a wake event that does not depend on a younger operation, and the
 operation at the ROB head always makes progress, except a split access while
@@ -831,7 +909,9 @@ that is low in reset and goes high in the cycle after ``l1d_idle_i`` is first
 seen high. Until then no load request, write, prefetch or atomic is sent, and
 every miss data transfer and write done response is dropped. A load that
 reaches L3 while the L1D is offline parks with ``WAIT_MSHR`` and is replayed
-when the flop sets.
+when the flop sets. The CSB drops its entries at reset, so committed stores
+not yet written are lost. It accepts stores from the first cycle after reset
+and holds them until the L1D is online.
 
 11. Budgets
 ===========
@@ -854,6 +934,10 @@ Throughput                 2 loads, 2 store addresses, 2 store data,
                            4 dispatches, 2 store commits and 1 line write a
                            cycle, each sustained with no bubble
 Violation report           2 cycles after the store address is written
+CSB send select            oldest ready entry through the age matrix, from
+                           flops, in one cycle and not behind the write
+                           channel's ready
+Sequential store stream    one line write per full line with a ready L1D
 Size                       about 33,000 flops and 200,000 cells, above the
                            40,000 cells that layout takes whole
 ========================== ==================================================
