@@ -60,7 +60,7 @@ while read -r build name seed extra; do
     verdict=FAIL
     seconds=-
   fi
-  grep -E "^(target|distinct-line|write-miss)" "$log" 2>/dev/null | sed 's/^/      /'
+  grep -E "^(target|distinct-line|write-miss|writes-per-line)" "$log" 2>/dev/null | sed 's/^/      /'
   reason=$(awk -v t="$name" -v b="$build" '$1 == t || $1 == t ":" b { $1 = ""; sub(/^ /, ""); print; exit }' "$known_list")
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))

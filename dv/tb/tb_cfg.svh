@@ -67,6 +67,11 @@ class tb_cfg;
   int unsigned sc_fail_pct        = 0;
   bit          l1d_prewarm        = 0;
 
+  // RVWMO write contract: writes of other lines pass a held write miss
+  bit          wr_any_order       = 0;
+  int unsigned wr_hold_depth      = 8;
+  int unsigned wr_shuffle_pct     = 0;
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------

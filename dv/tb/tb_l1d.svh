@@ -16,6 +16,7 @@ class tb_l1d;
     logic [LINE_BYTES*8-1:0] data;
     logic [LINE_BYTES-1:0]   mask;
     longint                  ready;
+    longint                  accepted;
     int unsigned             generation;
   } write_t;
 
@@ -58,6 +59,7 @@ class tb_l1d;
   logic         done_valid;
   csb_idx_t     done_id;
   line_addr_t   done_line;
+  longint       last_done         [line_addr_t];
 
   // Atomics, and an invalidation seen while an SC waits for ready
   bit           amo_busy;
@@ -91,6 +93,15 @@ class tb_l1d;
   int unsigned  miss_allocs       [   lq_idx_t];
   line_addr_t   inv_requests      [          $];
 
+  // Write order and visibility
+  int unsigned  line_writes       [line_addr_t];
+  logic [LINE_BYTES-1:0] line_mask[line_addr_t];
+  int unsigned  passes;
+  int unsigned  passed            [line_addr_t];
+  int unsigned  late_dones;
+  longint       worst_visibility;
+  line_addr_t   worst_visibility_line;
+
   function new(tb_cfg cfg, tb_random rng, tb_env env);
     this.cfg = cfg;
     this.rng = rng;
@@ -117,6 +128,9 @@ class tb_l1d;
     idle             = 1'b1;
     online           = 1'b0;
     last_flush_cycle = -10;
+    passes           = 0;
+    late_dones       = 0;
+    worst_visibility = 0;
   endfunction
 
   function int unsigned writes_pending();
@@ -249,9 +263,17 @@ class tb_l1d;
     // Write accepted
     if (s.l1d_wr_valid && wr_ready) begin
       if (s.l1d_wr.mask == '0) tb_error("L1D write with an empty byte mask");
+      foreach (writes[i]) begin
+        if (writes[i].id == s.l1d_wr.id) begin
+          tb_error($sformatf("L1D write from CSB entry %0d before the done of its last write",
+                             s.l1d_wr.id));
+        end
+      end
       writes.push_back(
           '{id: s.l1d_wr.id, line: s.l1d_wr.line, data: s.l1d_wr.data, mask: s.l1d_wr.mask,
-          ready: tb_cycle + longint'(rng.range(cfg.wr_min, cfg.wr_max)), generation: env.resets});
+          ready: tb_cycle + longint'(rng.range(cfg.wr_min, cfg.wr_max)), accepted: tb_cycle,
+          generation: env.resets});
+      count_write(s.l1d_wr.line, s.l1d_wr.mask);
     end
 
     // Atomic accepted, failing an SC whose line was invalidated while it waited
@@ -308,14 +330,10 @@ class tb_l1d;
     amo_due  = tb_cycle + longint'(rng.range(cfg.amo_min, cfg.amo_max));
   endfunction
 
-  // ===========================================================================
-  // Next cycle
-  // ===========================================================================
-
   // Writes accepted before the last reset carry stores the reference model
   // no longer tracks, so only their effect on memory is kept
   function void perform(write_t w, longint cycle);
-    if (w.generation == env.resets) env.ref_model.check_write(w.line, w.mask, w.data, mem);
+    if (w.generation == env.resets) check_order(w);
     for (int b = 0; b < LINE_BYTES; b++) begin
       paddr_t pa;
       if (!w.mask[b]) continue;
@@ -325,8 +343,119 @@ class tb_l1d;
     end
   endfunction
 
+  // ===========================================================================
+  // Write order
+  // ===========================================================================
+
+  function void count_write(line_addr_t line, logic [LINE_BYTES-1:0] mask);
+    if (!line_writes.exists(line)) begin
+      line_writes[line] = 0;
+      line_mask[line]   = '0;
+    end
+    line_writes[line]++;
+    line_mask[line] = line_mask[line] | mask;
+  endfunction
+
+  // A write passes when a store of another line committed before its first
+  // store is still unwritten. Its visibility delay runs from the commit of
+  // that first store to the acceptance of the write.
+  function void check_order(write_t w);
+    int unsigned queued;
+    int unsigned left;
+    longint      first_seq;
+    longint      first_cycle;
+    longint      other;
+    line_addr_t  other_line;
+    queued      = env.ref_model.unwritten.exists(w.line) ? env.ref_model.unwritten[w.line].size() : 0;
+    first_seq   = -1;
+    first_cycle = w.accepted;
+    if (queued > 0) begin
+      first_seq   = env.ref_model.unwritten[w.line][0].seq;
+      first_cycle = env.ref_model.unwritten[w.line][0].cycle;
+    end
+    other = env.ref_model.oldest_unwritten(w.line, other_line);
+    env.ref_model.check_write(w.line, w.mask, w.data, mem);
+    left = env.ref_model.unwritten.exists(w.line) ? env.ref_model.unwritten[w.line].size() : 0;
+    if (left == queued) return;
+    if (w.accepted - first_cycle > worst_visibility) begin
+      worst_visibility      = w.accepted - first_cycle;
+      worst_visibility_line = w.line;
+    end
+    if (other >= 0 && other < first_seq) begin
+      passes++;
+      if (!passed.exists(other_line)) passed[other_line] = 0;
+      passed[other_line]++;
+    end
+  endfunction
+
+  // Writes a line received, over the lines whose stores covered every byte
+  function string writes_per_line(output int unsigned worst);
+    int unsigned lines;
+    int unsigned total;
+    lines = 0;
+    total = 0;
+    worst = 0;
+    foreach (line_writes[line]) begin
+      if (line_mask[line] != '1) continue;
+      lines++;
+      total += line_writes[line];
+      if (line_writes[line] > worst) worst = line_writes[line];
+    end
+    return $sformatf(
+        "writes-per-line: %.3f writes per full line over %0d lines, at most %0d (%s)",
+        (lines == 0) ? 0.0 : real'(total) / real'(lines),
+        lines,
+        worst,
+        (cfg.mem_model == MM_RVTSO) ? "RVTSO" : "RVWMO"
+    );
+  endfunction
+
+  // RVTSO contract: only the head write is performed, and it waits for its line
+  function int pick_in_order();
+    if (writes.size() == 0) return -1;
+    if (!present.exists(writes[0].line)) begin
+      if (!fetching.exists(writes[0].line) && mshr_busy < cfg.mshr_count) begin
+        start_fetch(writes[0].line);
+        write_misses++;
+      end
+      return -1;
+    end
+    return (writes[0].ready <= tb_cycle + 1) ? 0 : -1;
+  endfunction
+
+  // RVWMO contract: the oldest write of any line can be performed, and a
+  // write miss is held while the writes of other lines go ahead
+  function int pick_any_order();
+    int unsigned candidates[$];
+    bit          seen      [line_addr_t];
+    foreach (writes[i]) begin
+      line_addr_t line;
+      line = writes[i].line;
+      if (seen.exists(line)) continue;
+      seen[line] = 1'b1;
+      if (!present.exists(line)) begin
+        if (!fetching.exists(line) && mshr_busy < cfg.mshr_count) begin
+          start_fetch(line);
+          write_misses++;
+        end
+      end else if (writes[i].ready <= tb_cycle + 1) begin
+        candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    if (candidates.size() > 1 && rng.chance(cfg.wr_shuffle_pct)) begin
+      return int'(candidates[rng.range(0, candidates.size() - 1)]);
+    end
+    return int'(candidates[0]);
+  endfunction
+
+  // ===========================================================================
+  // Next cycle
+  // ===========================================================================
+
   function void decide();
     line_addr_t fetched[$];
+    int         pick;
 
     // Line fetches
     foreach (fetching[line]) if (fetching[line] <= tb_cycle) fetched.push_back(line);
@@ -337,29 +466,34 @@ class tb_l1d;
       free_pulse = 1'b1;
     end
 
-    // Head write, performed in the cycle of its done response
+    // One write performed, in the cycle of its done response
     done_valid = 1'b0;
-    if (writes.size() > 0) begin
-      line_addr_t line;
-      line = writes[0].line;
-      if (!present.exists(line)) begin
-        if (!fetching.exists(line) && mshr_busy < cfg.mshr_count) begin
-          start_fetch(line);
-          write_misses++;
+    pick       = cfg.wr_any_order ? pick_any_order() : pick_in_order();
+    if (pick >= 0) begin
+      write_t w;
+      w = writes[pick];
+      for (int i = 0; i < pick; i++) begin
+        if (writes[i].line == w.line) begin
+          tb_error($sformatf("L1D model: done of line %h ahead of an older write of the line",
+                             w.line));
         end
-      end else if (writes[0].ready <= tb_cycle + 1) begin
-        write_t w;
-        w          = writes.pop_front();
-        done_valid = 1'b1;
-        done_id    = w.id;
-        done_line  = w.line;
-        perform(w, tb_cycle + 1);
-        writes_done++;
       end
+      if (pick > 0) late_dones++;
+      writes.delete(pick);
+      done_valid      = 1'b1;
+      done_id         = w.id;
+      done_line       = w.line;
+      last_done[w.line] = tb_cycle + 1;
+      perform(w, tb_cycle + 1);
+      writes_done++;
     end
     while (undo.size() > 0 && undo[0].cycle < tb_cycle - 8) void'(undo.pop_front());
-    wr_ready = writes.size() < cfg.wr_queue_depth && !rng.chance(cfg.wr_stall_pct) &&
-        !(writes.size() > 0 && !present.exists(writes[0].line));
+    if (cfg.wr_any_order) begin
+      wr_ready = writes.size() < cfg.wr_hold_depth && !rng.chance(cfg.wr_stall_pct);
+    end else begin
+      wr_ready = writes.size() < cfg.wr_queue_depth && !rng.chance(cfg.wr_stall_pct) &&
+          !(writes.size() > 0 && !present.exists(writes[0].line));
+    end
 
     // Miss data, held until taken
     if (!fill_valid && !rng.chance(cfg.fill_idle_pct)) begin
@@ -397,6 +531,12 @@ class tb_l1d;
       if (done_valid && done_line == inv_line) inv_valid = 1'b0;
     end
     if (inv_valid) begin
+      foreach (writes[i]) begin
+        if (writes[i].line == inv_line) tb_error("L1D model: invalidation of a line with a write held");
+      end
+      if (last_done.exists(inv_line) && last_done[inv_line] >= tb_cycle + 1) begin
+        tb_error("L1D model: invalidation in the cycle of a done response of its line");
+      end
       present.delete(inv_line);
       invalidations++;
     end

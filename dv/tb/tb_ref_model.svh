@@ -6,6 +6,7 @@ class tb_ref_model;
 
   typedef struct {
     longint                  seq;
+    longint                  cycle;
     logic [LINE_BYTES-1:0]   mask;
     logic [LINE_BYTES*8-1:0] data;
   } commit_t;
@@ -191,7 +192,8 @@ class tb_ref_model;
       byte_pa = pa + paddr_t'(i);
       line    = byte_pa[PA_W-1:LINE_OFS_W];
       if (i == 0 || byte_pa[LINE_OFS_W-1:0] == '0) begin
-        c.seq  = commit_seq;
+        c.seq   = commit_seq;
+        c.cycle = tb_cycle;
         c.mask = '0;
         c.data = '0;
         unwritten[line].push_back(c);
@@ -282,6 +284,7 @@ class tb_ref_model;
       match = ordered_match;
     end
     for (int k = 0; k <= match; k++) void'(unwritten[line].pop_front());
+    if (unwritten[line].size() == 0) unwritten.delete(line);
   endfunction
 
   static function logic [LINE_BYTES*8-1:0] byte_bits(logic [LINE_BYTES-1:0] mask);

@@ -197,8 +197,9 @@ class tb_tests extends tb_test_base;
   endtask
 
   task automatic store_stream(string label, real required);
-    real loads;
-    real stores;
+    real         loads;
+    real         stores;
+    int unsigned worst;
     env.prog.map_region(env.pt, 100, 24);
     for (int unsigned i = 0; i < 11500; i++) begin
       env.prog.add_store(env.prog.region_va(100, i * 8), SIZE_D, env.rng.next());
@@ -210,6 +211,7 @@ class tb_tests extends tb_test_base;
     if (stores < required) tb_error($sformatf("%s missed: %.2f stores a cycle", label, required));
     run_program(60000);
     drain_and_compare();
+    $display("%s", env.l1d.writes_per_line(worst));
   endtask
 
   task automatic target2_store_stream();
