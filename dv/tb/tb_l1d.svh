@@ -4,6 +4,8 @@
 
 class tb_l1d;
 
+  typedef logic [LINE_BYTES-1:0] byte_mask_t;
+
   typedef struct {
     lq_idx_t id;
     paddr_t  pa;
@@ -95,7 +97,7 @@ class tb_l1d;
 
   // Write order and visibility
   int unsigned  line_writes       [line_addr_t];
-  logic [LINE_BYTES-1:0] line_mask[line_addr_t];
+  byte_mask_t   line_mask         [line_addr_t];
   int unsigned  passes;
   int unsigned  passed            [line_addr_t];
   int unsigned  late_dones;
@@ -347,13 +349,17 @@ class tb_l1d;
   // Write order
   // ===========================================================================
 
-  function void count_write(line_addr_t line, logic [LINE_BYTES-1:0] mask);
+  function void count_write(line_addr_t line, byte_mask_t mask);
     if (!line_writes.exists(line)) begin
       line_writes[line] = 0;
       line_mask[line]   = '0;
     end
     line_writes[line]++;
     line_mask[line] = line_mask[line] | mask;
+  endfunction
+
+  function int unsigned unwritten_count(line_addr_t line);
+    return env.ref_model.unwritten.exists(line) ? env.ref_model.unwritten[line].size() : 0;
   endfunction
 
   // A write passes when a store of another line committed before its first
@@ -366,7 +372,7 @@ class tb_l1d;
     longint      first_cycle;
     longint      other;
     line_addr_t  other_line;
-    queued      = env.ref_model.unwritten.exists(w.line) ? env.ref_model.unwritten[w.line].size() : 0;
+    queued      = unwritten_count(w.line);
     first_seq   = -1;
     first_cycle = w.accepted;
     if (queued > 0) begin
@@ -375,7 +381,7 @@ class tb_l1d;
     end
     other = env.ref_model.oldest_unwritten(w.line, other_line);
     env.ref_model.check_write(w.line, w.mask, w.data, mem);
-    left = env.ref_model.unwritten.exists(w.line) ? env.ref_model.unwritten[w.line].size() : 0;
+    left = unwritten_count(w.line);
     if (left == queued) return;
     if (w.accepted - first_cycle > worst_visibility) begin
       worst_visibility      = w.accepted - first_cycle;

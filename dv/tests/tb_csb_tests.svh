@@ -509,6 +509,7 @@ class tb_csb_tests extends tb_review_tests;
       // Writes accepted from here are still held when reset ends
       cfg.wr_min = 40;
       cfg.wr_max = 40;
+      cycles(12);
       for (int i = 0; i < 400 && !unsent_and_held(); i++) cycles(1);
       held = env.l1d.writes_pending();
       if (!unsent_and_held()) begin
