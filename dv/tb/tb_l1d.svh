@@ -5,6 +5,7 @@
 class tb_l1d;
 
   typedef logic [LINE_BYTES-1:0] byte_mask_t;
+  typedef longint cycle_t;
 
   typedef struct {
     lq_idx_t id;
@@ -19,6 +20,7 @@ class tb_l1d;
     logic [LINE_BYTES-1:0]   mask;
     longint                  ready;
     longint                  accepted;
+    longint                  stalls;
     int unsigned             generation;
   } write_t;
 
@@ -102,7 +104,9 @@ class tb_l1d;
   int unsigned  passed            [line_addr_t];
   int unsigned  late_dones;
   longint       worst_visibility;
-  line_addr_t   worst_visibility_line;
+  line_addr_t   slowest_line;
+  longint       stall_cycles;
+  longint       stalls_by_cycle   [    cycle_t];
 
   function new(tb_cfg cfg, tb_random rng, tb_env env);
     this.cfg = cfg;
@@ -133,6 +137,7 @@ class tb_l1d;
     passes           = 0;
     late_dones       = 0;
     worst_visibility = 0;
+    stall_cycles     = 0;
   endfunction
 
   function int unsigned writes_pending();
@@ -236,6 +241,10 @@ class tb_l1d;
       return;
     end
     if (d.l1d_idle) online = 1'b1;
+
+    // Write channel stalls and offline cycles, which extend the visibility bound
+    if (!online || s.l1d_wr_valid && !wr_ready) stall_cycles++;
+    stalls_by_cycle[tb_cycle] = stall_cycles;
     if (d.flush_valid) last_flush_cycle = tb_cycle;
     check_online(s);
 
@@ -267,14 +276,13 @@ class tb_l1d;
       if (s.l1d_wr.mask == '0) tb_error("L1D write with an empty byte mask");
       foreach (writes[i]) begin
         if (writes[i].id == s.l1d_wr.id) begin
-          tb_error($sformatf("L1D write from CSB entry %0d before the done of its last write",
-                             s.l1d_wr.id));
+          tb_error($sformatf("L1D write of CSB entry %0d before its last done", s.l1d_wr.id));
         end
       end
-      writes.push_back(
-          '{id: s.l1d_wr.id, line: s.l1d_wr.line, data: s.l1d_wr.data, mask: s.l1d_wr.mask,
-          ready: tb_cycle + longint'(rng.range(cfg.wr_min, cfg.wr_max)), accepted: tb_cycle,
-          generation: env.resets});
+      writes.push_back('{id: s.l1d_wr.id, line: s.l1d_wr.line, data: s.l1d_wr.data,
+                       mask: s.l1d_wr.mask,
+                       ready: tb_cycle + longint'(rng.range(cfg.wr_min, cfg.wr_max)),
+                       accepted: tb_cycle, stalls: stall_cycles, generation: env.resets});
       count_write(s.l1d_wr.line, s.l1d_wr.mask);
     end
 
@@ -364,12 +372,13 @@ class tb_l1d;
 
   // A write passes when a store of another line committed before its first
   // store is still unwritten. Its visibility delay runs from the commit of
-  // that first store to the acceptance of the write.
+  // that first store to the acceptance of the write, less the stall cycles.
   function void check_order(write_t w);
     int unsigned queued;
     int unsigned left;
     longint      first_seq;
     longint      first_cycle;
+    longint      delay;
     longint      other;
     line_addr_t  other_line;
     queued      = unwritten_count(w.line);
@@ -383,9 +392,11 @@ class tb_l1d;
     env.ref_model.check_write(w.line, w.mask, w.data, mem);
     left = unwritten_count(w.line);
     if (left == queued) return;
-    if (w.accepted - first_cycle > worst_visibility) begin
-      worst_visibility      = w.accepted - first_cycle;
-      worst_visibility_line = w.line;
+    delay = w.accepted - first_cycle;
+    if (stalls_by_cycle.exists(first_cycle)) delay -= w.stalls - stalls_by_cycle[first_cycle];
+    if (delay > worst_visibility) begin
+      worst_visibility = delay;
+      slowest_line     = w.line;
     end
     if (other >= 0 && other < first_seq) begin
       passes++;
@@ -432,7 +443,7 @@ class tb_l1d;
   // RVWMO contract: the oldest write of any line can be performed, and a
   // write miss is held while the writes of other lines go ahead
   function int pick_any_order();
-    int unsigned candidates[$];
+    int unsigned candidates[          $];
     bit          seen      [line_addr_t];
     foreach (writes[i]) begin
       line_addr_t line;
@@ -450,7 +461,7 @@ class tb_l1d;
     end
     if (candidates.size() == 0) return -1;
     if (candidates.size() > 1 && rng.chance(cfg.wr_shuffle_pct)) begin
-      return int'(candidates[rng.range(0, candidates.size() - 1)]);
+      return int'(candidates[rng.range(0, candidates.size()-1)]);
     end
     return int'(candidates[0]);
   endfunction
@@ -480,15 +491,14 @@ class tb_l1d;
       w = writes[pick];
       for (int i = 0; i < pick; i++) begin
         if (writes[i].line == w.line) begin
-          tb_error($sformatf("L1D model: done of line %h ahead of an older write of the line",
-                             w.line));
+          tb_error($sformatf("L1D model: done of line %h ahead of an older write", w.line));
         end
       end
       if (pick > 0) late_dones++;
       writes.delete(pick);
-      done_valid      = 1'b1;
-      done_id         = w.id;
-      done_line       = w.line;
+      done_valid        = 1'b1;
+      done_id           = w.id;
+      done_line         = w.line;
       last_done[w.line] = tb_cycle + 1;
       perform(w, tb_cycle + 1);
       writes_done++;
@@ -538,7 +548,7 @@ class tb_l1d;
     end
     if (inv_valid) begin
       foreach (writes[i]) begin
-        if (writes[i].line == inv_line) tb_error("L1D model: invalidation of a line with a write held");
+        if (writes[i].line == inv_line) tb_error("L1D model: invalidation of a line with a write");
       end
       if (last_done.exists(inv_line) && last_done[inv_line] >= tb_cycle + 1) begin
         tb_error("L1D model: invalidation in the cycle of a done response of its line");

@@ -194,8 +194,8 @@ class tb_ref_model;
       if (i == 0 || byte_pa[LINE_OFS_W-1:0] == '0) begin
         c.seq   = commit_seq;
         c.cycle = tb_cycle;
-        c.mask = '0;
-        c.data = '0;
+        c.mask  = '0;
+        c.data  = '0;
         unwritten[line].push_back(c);
       end
       unwritten[line][$].mask[byte_pa[LINE_OFS_W-1:0]]      = 1'b1;

@@ -4,13 +4,13 @@
 
 class tb_csb_tests extends tb_review_tests;
 
-  localparam int unsigned StreamStores = 11500;
+  localparam int unsigned StreamStores    = 11500;
   localparam int unsigned VisibilityBound = 80;
 
-  // Delay from the retirement of a store to its CSB allocation. The ROB model
-  // commits a store in the cycle its retirement is shown, and the CSB takes
-  // it from the SQ one or two cycles later when it has room.
-  localparam int unsigned CommitSlack = 4;
+  // The testbench sees the retirement of a store, not its CSB allocation, so
+  // the visibility bound is checked from retirement with these extra cycles
+  // allowed for the move from the SQ.
+  localparam int unsigned CommitSlack     = 4;
 
   function new(tb_test_base host);
     super.new(host);
@@ -21,6 +21,8 @@ class tb_csb_tests extends tb_review_tests;
       "csb_stream_one_write",
       "csb_stream_miss_wmo",
       "csb_hot_line",
+      "csb_hot_lines",
+      "csb_hot_line_stall",
       "csb_write_hole",
       "csb_two_entries",
       "csb_select_merge",
@@ -38,7 +40,9 @@ class tb_csb_tests extends tb_review_tests;
     case (test)
       "csb_stream_one_write": csb_stream_one_write();
       "csb_stream_miss_wmo":  csb_stream_miss_wmo();
-      "csb_hot_line":         csb_hot_line();
+      "csb_hot_line":         hot_lines(1, 4, 0, 1);
+      "csb_hot_lines":        hot_lines(3, 1, 0, 0);
+      "csb_hot_line_stall":   hot_lines(1, 4, 25, 0);
       "csb_write_hole":       csb_write_hole();
       "csb_two_entries":      csb_two_entries();
       "csb_select_merge":     csb_select_merge();
@@ -78,7 +82,7 @@ class tb_csb_tests extends tb_review_tests;
       if (writes_of(va) >= count) return;
       tick();
     end
-    tb_error($sformatf("%s: %0d L1D writes of line %h never arrived", what, count, env.line_of(va)));
+    tb_error($sformatf("%s: the L1D never took %0d writes of the line", what, count));
   endtask
 
   function int unsigned csb_in_use(xdata_t status);
@@ -154,39 +158,55 @@ class tb_csb_tests extends tb_review_tests;
   // Drain order
   // ===========================================================================
 
-  // A counter stored every few cycles beside a store stream. RVWMO sends the
-  // stream lines past the open counter entry, RVTSO never passes an entry.
-  task automatic csb_hot_line();
-    vaddr_t     hot;
-    line_addr_t hot_line;
+  // Counters stored every few cycles beside a store stream, a counter store
+  // after each group of spacing stream stores. RVWMO sends the stream lines
+  // past the open counter entries, RVTSO never passes an entry. The bound is
+  // measured from retirement, so the RVTSO build checks it only where its CSB
+  // keeps up and stores do not wait in the SQ.
+  task automatic hot_lines(int unsigned counters, int unsigned spacing, int unsigned stall_pct,
+                           bit tso_bound);
+    vaddr_t      hot        [$];
     int unsigned hot_passes;
+    int unsigned next;
     cfg.set_ideal();
+    cfg.wr_stall_pct = stall_pct;
     build_env();
     env.prog.map_region(env.pt, 100, 8);
     env.prog.map_region(env.pt, 120, 1);
-    hot = env.prog.region_va(120, 'h240);
+    for (int unsigned c = 0; c < counters; c++) begin
+      hot.push_back(env.prog.region_va(120, 'h240 + c * 'h80));
+    end
+    next = 0;
     for (int unsigned i = 0; i < 3000; i++) begin
       env.prog.add_store(env.prog.region_va(100, i * 8), SIZE_D, env.rng.next());
-      if (i % 4 == 3) env.prog.add_store(hot, SIZE_D, 64'(i));
+      if (i % spacing == spacing - 1) begin
+        env.prog.add_store(hot[next], SIZE_D, 64'(i));
+        next = (next + 1) % counters;
+      end
     end
     env.disp.stop_at = env.prog.ops.size();
     start();
     run_program(40000);
     drain_and_compare();
 
-    hot_line   = env.line_of(hot);
-    hot_passes = env.l1d.passed.exists(hot_line) ? env.l1d.passed[hot_line] : 0;
-    $display("drain order: %0d writes passed an older store, %0d of them the counter line (%s)",
+    hot_passes = 0;
+    foreach (hot[c]) begin
+      line_addr_t line;
+      line = env.line_of(hot[c]);
+      if (env.l1d.passed.exists(line)) hot_passes += env.l1d.passed[line];
+    end
+    $display("drain order: %0d writes passed an older store, %0d of them a counter line (%s)",
              env.l1d.passes, hot_passes, build_name());
-    $display("visibility: at most %0d cycles from retirement to the L1D write, line %h (%s)",
-             env.l1d.worst_visibility, env.l1d.worst_visibility_line, build_name());
+    $display("visibility: at most %0d cycles from retirement to the L1D write less stalls (%s)",
+             env.l1d.worst_visibility, build_name());
     if (mem_model == MM_RVWMO && hot_passes == 0) begin
-      tb_error("RVWMO: no stream line was sent ahead of the older counter entry");
+      tb_error("RVWMO: no stream line was sent ahead of an older counter entry");
     end
     if (mem_model == MM_RVTSO && env.l1d.passes != 0) begin
       tb_error($sformatf("RVTSO: %0d writes sent out of allocation order", env.l1d.passes));
     end
-    if (env.l1d.worst_visibility > longint'(VisibilityBound) + longint'(CommitSlack)) begin
+    if ((mem_model == MM_RVWMO || tso_bound) &&
+        env.l1d.worst_visibility > longint'(VisibilityBound) + longint'(CommitSlack)) begin
       tb_error($sformatf(
                "a store reached the L1D %0d cycles after retirement, bound %0d plus %0d",
                env.l1d.worst_visibility,
@@ -203,7 +223,6 @@ class tb_csb_tests extends tb_review_tests;
     vaddr_t      hole;
     int unsigned done_before;
     int unsigned passed_hole;
-    int          loads[$];
     directed_cfg();
     wmo_contract();
     cfg.line_fetch  = 150;
@@ -216,7 +235,7 @@ class tb_csb_tests extends tb_review_tests;
       void'(add_store(env.prog.region_va(100, k * 64 + (k % 8) * 8), 64'h5a00 + 64'(k)));
     end
     for (int unsigned k = 1; k <= 40; k += 3) begin
-      loads.push_back(add_load(env.prog.region_va(100, k * 64 + (k % 8) * 8)));
+      void'(add_load(env.prog.region_va(100, k * 64 + (k % 8) * 8)));
     end
     start();
     make_absent(hole);
@@ -230,8 +249,11 @@ class tb_csb_tests extends tb_review_tests;
     done_before = env.l1d.writes_done;
     for (int i = 0; i < 400 && write_held(hole) && !too_many_errors(); i++) tick();
     passed_hole = env.l1d.writes_done - done_before - 1;
-    tb_info($sformatf("%0d writes performed while the write miss was held, %0d done out of order",
-                      passed_hole, env.l1d.late_dones));
+    tb_info($sformatf(
+            "%0d writes performed while the write miss was held, %0d done out of order",
+            passed_hole,
+            env.l1d.late_dones
+            ));
     if (mem_model == MM_RVWMO && passed_hole < CSB_DEPTH) begin
       tb_error($sformatf(
                "RVWMO: only %0d writes performed past a held write miss, %0d expected",
@@ -250,11 +272,11 @@ class tb_csb_tests extends tb_review_tests;
   // line sent in a second entry, and a younger load of the doubleword issued
   // at each cycle around the two writes
   task automatic csb_two_entries();
-    int     first [$];
-    int     second[$];
-    int     load  [$];
-    vaddr_t va    [$];
-    int     offset[$];
+    int     first       [$];
+    int     second      [$];
+    int     load        [$];
+    vaddr_t va          [$];
+    int     offset      [$];
     bit     after_second[$];
     directed_cfg();
     wmo_contract();
@@ -287,8 +309,7 @@ class tb_csb_tests extends tb_review_tests;
       finish_round("two entries of one line", 600);
       void'(retired_ok(w, "load over two entries"));
       if (writes_of(va[r]) != 2) begin
-        tb_error($sformatf("line %h had %0d writes, the second store did not get its own entry",
-                           env.line_of(va[r]), writes_of(va[r])));
+        tb_error($sformatf("round %0d: the second store did not get an entry of its own", r));
       end
     end
     finish_program();
@@ -298,10 +319,10 @@ class tb_csb_tests extends tb_review_tests;
   // selection of the line's entry, with the write port ready and then
   // stalling at random. Its bytes must reach memory.
   task automatic csb_select_merge();
-    int          first [$];
-    int          second[$];
-    vaddr_t      va    [$];
-    bit          stall [$];
+    int          first  [$];
+    int          second [$];
+    vaddr_t      va     [$];
+    bit          stall  [$];
     int unsigned merged;
     int unsigned split;
     directed_cfg();
@@ -317,8 +338,13 @@ class tb_csb_tests extends tb_review_tests;
       // Every other round puts a store to another line in between, which
       // makes the entry ready at once in the RVTSO build
       if (r % 2 == 1) void'(add_store(env.prog.page_va(2) + vaddr_t'(r * 64), 64'h7300 + 64'(r)));
-      second.push_back(add_store(x + 64'h8, 64'h7200_0000 + 64'(r)));
+      void'(add_store(x + 64'h8, 64'h7200_0000 + 64'(r)));
       env.prog.ops[$].hold = (r % 24) / 2;
+
+      // Every fourth round commits a third store with the second, as the
+      // second insert of the same cycle
+      if (r % 4 == 3) void'(add_store(x + 64'h10, 64'h7400_0000 + 64'(r), 0, SIZE_W));
+      second.push_back(env.prog.ops.size() - 1);
     end
     start();
 
@@ -348,8 +374,8 @@ class tb_csb_tests extends tb_review_tests;
   // A load partly covered by an entry that keeps taking stores every three
   // cycles. The load's wait must send the entry well before the 64-cycle limit.
   task automatic csb_load_partial();
-    int     load [$];
-    vaddr_t va   [$];
+    int     load[$];
+    vaddr_t va  [$];
     directed_cfg();
     build_env();
     env.prog.map_data_pages(env.pt, 2, 0);
@@ -390,8 +416,8 @@ class tb_csb_tests extends tb_review_tests;
   // A FENCE with W in its predecessor set, LR, SC and AMO reaching the ROB
   // head right behind stores whose entries are still taking merges
   task automatic csb_head_ops();
-    int     head[$];
-    string  what[$];
+    int    head[$];
+    string what[$];
     directed_cfg();
     build_env();
     env.prog.map_data_pages(env.pt, 2, 0);
@@ -452,8 +478,9 @@ class tb_csb_tests extends tb_review_tests;
     for (int phase = 0; phase < 2; phase++) begin
       for (int k = 0; k < 4; k++) begin
         for (int unsigned line = 0; line < 24; line++) begin
-          void'(add_store(env.prog.region_va(100 + phase, line * 64 + k * 8),
-                          64'hf000_0000 + 64'(phase * 1000 + line * 8 + k)));
+          vaddr_t va;
+          va = env.prog.region_va(100 + phase, line * 64 + k * 8);
+          void'(add_store(va, 64'hf000_0000 + 64'(phase * 1000 + line * 8 + k)));
         end
       end
       phase_end[phase] = env.prog.ops.size();
@@ -465,7 +492,9 @@ class tb_csb_tests extends tb_review_tests;
       if (phase == 0) begin
         cfg.wr_stall_pct = 100;
       end else begin
-        for (int unsigned line = 0; line < 24; line++) make_absent(env.prog.region_va(101, line * 64));
+        for (int unsigned line = 0; line < 24; line++) begin
+          make_absent(env.prog.region_va(101, line * 64));
+        end
       end
       env.disp.stop_at = phase_end[phase];
       most = 0;
