@@ -242,3 +242,16 @@ Microarchitecture Specification*.
        *A* + 63, so the table, the derivation and the RTL agree on ready
        from *A* + 64. Section "Memory order".
      - assertion ``a_visibility`` in ``hw_lsu_csb``
+   * - CSB-5
+     - Both builds: the done of entry E arrives in cycle *t*, and a load
+       whose L1 is in *t* matches E and parks with ``WAIT_CSB`` on it at the
+       end of L4 (*t* + 3). With a reuse delay of two cycles a store
+       allocates E again in *t* + 3. The load's first wake check in *t* + 4
+       sees E valid and waits on the new entry, and its ``load_wait_i`` bit
+       ends that entry's hold-back early.
+     - Low
+     - A freed CSB entry is kept out of the free vector for four cycles.
+       Three cycles clear the wake check, but the registered wait bit is
+       still high in *t* + 5. Section "Storage".
+     - assertion ``a_wait_fresh`` in ``hw_lsu_csb`` (no wait bit in the
+       first cycle of a new entry)

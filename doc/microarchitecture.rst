@@ -363,8 +363,16 @@ An SQ entry that leaves the SQ, and a CSB entry that is freed, keeps its
 contents and is not allocated again for two cycles. A load that matched the
 entry in search stage 1 therefore still reads the same store in L2 and L3.
 The SQ counts a departed entry as free from the next cycle, and the
-registered dispatch ready adds the second cycle. The CSB keeps each freed
-entry out of its free vector for two cycles.
+registered dispatch ready adds the second cycle.
+
+The CSB keeps each freed entry out of its free vector for four cycles, and a
+store can allocate it in the fifth cycle after its done response at the
+earliest. A load whose L1 is in the done cycle *t* can park with
+``WAIT_CSB`` on the entry at the end of L4 (cycle *t* + 3). Its first wake
+check is made in *t* + 4 and its bit of ``load_wait_i`` is still high in
+*t* + 5, one cycle after the wake. Both must see the old entry gone, because
+a load that waited on a new entry of the same index would hold it and end its
+hold-back early.
 
 4.6 SSIT RAM
 ------------

@@ -46,6 +46,7 @@ module hw_lsu_csb
   localparam logic        TSO         = (MemModel == MM_RVTSO);
   localparam int unsigned IDLE_LIMIT  = 4;
   localparam int unsigned AGE_LIMIT   = 64;
+  localparam int unsigned REUSE_DELAY = 4;
   localparam int unsigned IDLE_W      = $clog2(IDLE_LIMIT + 1);
   localparam int unsigned AGE_W       = $clog2(AGE_LIMIT);
   // verilog_format: on
@@ -89,7 +90,7 @@ module hw_lsu_csb
   entry_vec_t                                open_q;
   entry_vec_t                                sent_q;
   entry_vec_t                                ready_q;
-  entry_vec_t [          1:0]                freed_q;
+  entry_vec_t [REUSE_DELAY-1:0]              freed_q;
   logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] older_q;
   logic                                      online_q;
 
@@ -157,7 +158,16 @@ module hw_lsu_csb
     end
   end
 
-  assign free      = ~valid_q & ~freed_q[0] & ~freed_q[1];
+  // Keep a freed entry out of the free vector for four cycles. A load that
+  // matched it in the done cycle parks on it three cycles later, and both its
+  // wake and its load_wait_i bit must see the old entry gone.
+  always_comb begin
+    free = ~valid_q;
+    for (int d = 0; d < REUSE_DELAY; d++) begin
+      free &= ~freed_q[d];
+    end
+  end
+
   assign free_low  = lowest_one(free);
   assign free_high = highest_one(free);
   assign any_free  = |free;
@@ -275,8 +285,7 @@ module hw_lsu_csb
     end else begin
       valid_q    <= (valid_q & ~done_vec) | alloc_vec;
       sent_q     <= (sent_q | selected) & ~done_vec & ~alloc_vec;
-      freed_q[0] <= done_vec;
-      freed_q[1] <= freed_q[0];
+      freed_q    <= {freed_q[REUSE_DELAY-2:0], done_vec};
       if (TSO && (alloc_vec != '0)) begin
         open_q <= youngest_new;
       end else begin
@@ -525,6 +534,17 @@ module hw_lsu_csb
     end
   end
 
+  // New entries, which no load can wait on yet
+  entry_vec_t fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= alloc_vec;
+    end
+  end
+
   // Order invariants over entry pairs
   logic fifo_error;
   logic line_send_error;
@@ -572,6 +592,7 @@ module hw_lsu_csb
                    && !(valid_q[l1d_done_id_i] && accepted_q[l1d_done_id_i]))
   `HW_ASSERT_NEVER(a_done_line_order, done_line_error)
   `HW_ASSERT_NEVER(a_visibility, visible_late)
+  `HW_ASSERT_NEVER(a_wait_fresh, |(load_wait_i & fresh_q))
   `HW_ASSERT_NEVER(a_line_send_order, line_send_error)
   `HW_ASSERT_NEVER(a_open_line_unique, open_line_error)
   `HW_ASSERT_NEVER(a_age_consistent, age_error)

@@ -76,8 +76,8 @@ module hw_lsu_csb_search
   assign unused_lq_ptr = ^search2_i.lq_ptr;
 
   // Entries freed since stage 1 stay in the match, because their contents are
-  // kept for two cycles and their write may not be visible to this load's L1D
-  // read.
+  // kept through the reuse delay and their write may not be visible to this
+  // load's L1D read.
   always_comb begin
     for (int i = 0; i < CSB_DEPTH; i++) begin
       hit2[i] = match_q[i]
