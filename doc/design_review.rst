@@ -255,3 +255,17 @@ Microarchitecture Specification*.
        still high in *t* + 5. Section "Storage".
      - assertion ``a_wait_fresh`` in ``hw_lsu_csb`` (no wait bit in the
        first cycle of a new entry)
+   * - CSB-6
+     - The visibility bound was stated only for a write channel that never
+       stalls, and the assertion dropped an entry from the check after any
+       stall. No run with back-pressure checked a bound, and acceptance by
+       the L1D was taken for visibility, which the RVWMO contract does not
+       give.
+     - Low
+     - The write of an entry allocated in cycle *A* is accepted by cycle
+       *A* + 80 plus the cycles from *A* on in which the write channel stalls
+       or the L1D is offline. The time from acceptance to the done response
+       is bounded only by the L1D. ``a_visibility`` counts those cycles per
+       entry. *Interface Specification*, section "L1D writes", and Section
+       "Memory order".
+     - assertion ``a_visibility`` in ``hw_lsu_csb``

@@ -360,11 +360,14 @@ lower write rate when writes miss.
 
 The CSB holds an entry back for a few cycles so that later stores can merge
 into it, but the hold is bounded. Let cycle *A* be the cycle in which the CSB
-accepts the store that allocates an entry. The write of that entry is
-accepted no later than cycle *A* + 80 when, in every cycle from *A* to the
-acceptance, the L1D is online (``STATUS[24]``) and the write channel does not
-stall (``l1d_wr_valid_o`` high and ``l1d_wr_ready_i`` low). The CSB checks
-this bound with an assertion.
+accepts the store that allocates an entry, and let *S* be the number of
+cycles from *A* until the write's acceptance in which the write channel
+stalls (``l1d_wr_valid_o`` high and ``l1d_wr_ready_i`` low) or the L1D is
+offline (``STATUS[24]`` low). The write of that entry is accepted no later
+than cycle *A* + 80 + *S*, and the CSB checks this bound with an assertion.
+Acceptance is not visibility. The write is performed by the cycle of its done
+response, and the time from acceptance to the done response is bounded only
+by the L1D.
 
 ``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
 ahead of the write. It is a hint that the L1D may drop, with no response.

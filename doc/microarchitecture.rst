@@ -748,6 +748,14 @@ cycle. The older entries and
 then this one are therefore selected by cycle *A* + 79, and its write is
 accepted in cycle *A* + 80.
 
+Each cycle in which the write channel stalls or the L1D is offline costs one
+selection slot and moves the bound by one cycle. An index selected in a stall
+cycle waits in the spill register and is loaded in the first cycle after the
+stall, while selection pauses for that cycle. The next selection is loaded in
+the cycle after, so no further bubble follows. The assertion
+``a_visibility`` counts these cycles per entry from its allocation until its
+write is accepted.
+
 9.2 Invalidations and evictions
 -------------------------------
 

@@ -488,37 +488,36 @@ module hw_lsu_csb
 `ifndef SYNTHESIS
   // Write acceptance and the visibility bound, per entry. The bound is the
   // specified figure, kept apart from AGE_LIMIT so that a change of the
-  // hold-back cannot move it.
+  // hold-back cannot move it. Every cycle from allocation on in which the
+  // write channel stalls or the L1D is offline extends it by one cycle.
   localparam int unsigned VISIBLE_LIMIT = 80;
 
-  entry_vec_t accepted_q;
-  entry_vec_t unbounded_q;
-  int unsigned life_q[CSB_DEPTH];
+  entry_vec_t  accepted_q;
+  int unsigned life_q    [CSB_DEPTH];
+  int unsigned stalled_q [CSB_DEPTH];
   logic        wr_fire;
-  logic        wr_stall;
+  logic        wr_blocked;
 
-  assign wr_fire  = l1d_wr_valid_o && l1d_wr_ready_i;
-  assign wr_stall = l1d_wr_valid_o && !l1d_wr_ready_i;
+  assign wr_fire    = l1d_wr_valid_o && l1d_wr_ready_i;
+  assign wr_blocked = (l1d_wr_valid_o && !l1d_wr_ready_i) || !online_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q  <= '0;
-      unbounded_q <= '0;
+      accepted_q <= '0;
       for (int i = 0; i < CSB_DEPTH; i++) begin
-        life_q[i] <= 0;
+        life_q[i]    <= 0;
+        stalled_q[i] <= 0;
       end
     end else begin
       for (int i = 0; i < CSB_DEPTH; i++) begin
         if (alloc_vec[i]) begin
-          accepted_q[i]  <= 1'b0;
-          unbounded_q[i] <= wr_stall || !online_q;
-          life_q[i]      <= 1;
-        end else begin
-          accepted_q[i]  <= accepted_q[i] || (wr_fire && (wr_q.id == csb_idx_t'(i)));
-          unbounded_q[i] <= unbounded_q[i] || wr_stall || !online_q;
-          if (life_q[i] <= VISIBLE_LIMIT) begin
-            life_q[i] <= life_q[i] + 1;
-          end
+          accepted_q[i] <= 1'b0;
+          life_q[i]     <= 1;
+          stalled_q[i]  <= wr_blocked ? 1 : 0;
+        end else if (valid_q[i] && !accepted_q[i]) begin
+          accepted_q[i] <= wr_fire && (wr_q.id == csb_idx_t'(i));
+          life_q[i]     <= life_q[i] + 1;
+          stalled_q[i]  <= stalled_q[i] + (wr_blocked ? 1 : 0);
         end
       end
     end
@@ -529,8 +528,8 @@ module hw_lsu_csb
   always_comb begin
     visible_late = 1'b0;
     for (int i = 0; i < CSB_DEPTH; i++) begin
-      visible_late |= valid_q[i] && !accepted_q[i] && !unbounded_q[i]
-                   && (life_q[i] > VISIBLE_LIMIT);
+      visible_late |= valid_q[i] && !accepted_q[i]
+                   && (life_q[i] > VISIBLE_LIMIT + stalled_q[i]);
     end
   end
 
