@@ -269,3 +269,18 @@ Microarchitecture Specification*.
        entry. *Interface Specification*, section "L1D writes", and Section
        "Memory order".
      - assertion ``a_visibility`` in ``hw_lsu_csb``
+   * - CSB-7
+     - RVTSO: the interface allowed a store to merge into the youngest entry
+       in the cycle in which that entry is selected, the merge that CSB-3
+       showed to lose a store. Its CSB rules used "unsent" and "ready"
+       without a definition and differed from the microarchitecture's, and
+       the concurrent-event table had no row for the new meeting points.
+     - Low
+     - The merge rule, with "unsent" and a reference for "ready", is stated
+       once in the *Interface Specification*, section "Store visibility",
+       and the merge rows are dropped from Section "Memory order". The
+       concurrent-event table has rows for a store meeting its line's entry
+       in the selection cycle and for two stores of one cycle to one line.
+     - assertion ``a_merge_sent`` in ``hw_lsu_csb`` and ``dv test
+       model_merge_write_stage`` for the selection cycle. Two stores of one
+       cycle to one line: not yet covered

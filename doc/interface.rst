@@ -504,6 +504,15 @@ result is correct and a test must accept both.
    * - A store moves from the SQ to the CSB while a load searches
      - The store is seen by the load's search in exactly one of the SQ and
        the CSB, and the load forwards or waits as for either.
+   * - A committed store meets the unsent CSB entry of its line in the
+       cycle in which that entry is selected for the write channel
+     - The store does not merge. It allocates a new entry, which is written
+       after the selected one, or is not accepted in that cycle when no
+       entry is free.
+   * - Two stores to one line are committed to the CSB in the same cycle
+     - Both builds merge them into one entry, the unsent entry of the line if
+       the first store can merge into it and a new entry otherwise. Where
+       their bytes overlap the younger store's bytes are kept.
    * - A CSB entry is freed (done) while a load reads the L1D
      - A load whose L1 stage is in or before the done cycle sees the CSB
        entry. A load whose L1 stage is after it reads the written bytes
@@ -558,14 +567,31 @@ load is never given data from a younger store.
 8.2 Store visibility
 --------------------
 
+Committed stores reach the L1D as line writes of CSB entries. An entry is
+unsent from its allocation until it is selected for the write channel, and
+sent from then until its done response frees it. A store merges only into an
+unsent entry of its line, so a store to a line whose entry is selected in the
+same cycle or earlier allocates a new entry. A new entry is held back for
+merges and is selected only once it is ready, as defined in the
+*Microarchitecture Specification*, section "CSB merge and drain". Two stores
+committed to one line in one cycle merge with each other, and the younger
+store's bytes are kept where they overlap.
+
 The two builds differ in the rules in the table below.
 
 ============================== ========================== ======================
 Rule                           RVWMO build                RVTSO build
 ============================== ========================== ======================
 CSB merge                      into the unsent entry of   into the youngest
-                               the same line              entry only
-CSB send order                 oldest ready entry first   first in, first out
+                               the store's line, of which entry, if it is
+                               there is at most one       unsent and of the
+                                                          store's line
+Second store of a cycle to     merges into the unsent     allocates a new entry
+another line                   entry of its line, or
+                               allocates
+CSB send order                 oldest ready entry first,  first in, first out,
+                               passing older entries      each entry once it is
+                               that are still held back   ready
 Write order to the L1D         any order across lines,    program order
                                program order per line
 Invalidation of a line read by marked, squashed when an   the oldest such load

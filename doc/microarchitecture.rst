@@ -247,9 +247,9 @@ to the CSB each cycle in order, and an accepted entry leaves the SQ. The
 second is accepted only with the first. A committed SC or AMO leaves alone
 and without a CSB insert, because the L1D has already performed it.
 
-A store merges into a CSB entry of the same line or takes a free entry, by
-the rules of Section 9.1, and two inserts to one line in the same cycle merge
-with each other. The CSB keeps the allocation order of its entries in an age
+A store merges into a CSB entry of its line or takes a free entry, by the
+rules of the *Interface Specification*, section "Store visibility". The CSB
+keeps the allocation order of its entries in an age
 matrix. A new entry is held back so that later stores can merge into it, and
 it becomes a send candidate once it is ready (Section 9.1). The CSB accept
 does not depend on the write channel's ready.
@@ -265,9 +265,8 @@ empty and one write leaves every cycle, with no bubble between entries. The
 selection is made from flops only, so the write channel's ready drives just
 the load enables of the two registers.
 
-An entry takes no store from the cycle in which it is selected until it is
-freed, and a store to its line then allocates a new entry. A store written in
-the selection cycle would otherwise miss the write register and be lost. The
+The merge compare leaves out the entry selected in the same cycle, because
+a store written into it then would miss the write register and be lost. The
 entry's data and mask therefore stay fixed while its index waits in the spill
 register. An entry is freed by the done response that carries its ID.
 
@@ -684,19 +683,13 @@ built.
 9.1 CSB merge and drain
 -----------------------
 
-A CSB entry is unsent from its allocation until it is selected (Section
-3.4), and sent from then until it is freed. The builds merge and send by the
-rules in the table below.
+The merge rules of both builds, and the terms unsent and sent, are those of
+the *Interface Specification*, section "Store visibility". The send
+candidate is chosen by the rule in the table below.
 
 ===================== ================================ =======================
 Rule                  RVWMO build                      RVTSO build
 ===================== ================================ =======================
-Merge target          the unsent entry of the store's  the youngest entry, if
-                      line, of which there is at most  it is unsent and of the
-                      one                              store's line
-Second store of a     merges into the unsent entry of  merges only with the
-cycle                 its own line, which need not be  first store of the
-                      the first store's                same line
 Send candidate        the oldest ready entry, passing  the oldest unsent
                       older entries that are still     entry, once it is
                       held back                        ready
