@@ -13,7 +13,7 @@ a failing case that they could show. A second reading of the plan found the
 cases DR-15 to DR-20. Every later change to the architecture is reviewed in
 the same way and adds its rows here. The review of the change that lets the
 CSB hold entries back and, in the RVWMO build, drain out of order found the
-cases CSB-1 to CSB-3.
+cases numbered from CSB-1 on.
 
 The findings, their fixes and the tests that cover them are listed in the
 table below. Sections named in the fix column are those of the *Headway-LSU
@@ -231,3 +231,56 @@ Microarchitecture Specification*.
        it is freed, and a store to its line allocates a new entry. Section
        "Pipelines".
      - assertion ``a_merge_sent`` in ``hw_lsu_csb``
+   * - CSB-4
+     - An entry is allocated in cycle *A* behind 15 older unsent entries,
+       with a ready L1D. Its age condition "allocated 64 cycles ago" first
+       holds in *A* + 64 and sets the ready flag at the end of that cycle,
+       so the specification allows acceptance in *A* + 81. The RTL makes the
+       entry ready in *A* + 64 and the bound is *A* + 80.
+     - Low
+     - The condition is given as the age count, which reaches 63 in cycle
+       *A* + 63, so the table, the derivation and the RTL agree on ready
+       from *A* + 64. Section "Memory order".
+     - assertion ``a_visibility`` in ``hw_lsu_csb``
+   * - CSB-5
+     - Both builds: the done of entry E arrives in cycle *t*, and a load
+       whose L1 is in *t* matches E and parks with ``WAIT_CSB`` on it at the
+       end of L4 (*t* + 3). With a reuse delay of two cycles a store
+       allocates E again in *t* + 3. The load's first wake check in *t* + 4
+       sees E valid and waits on the new entry, and its ``load_wait_i`` bit
+       ends that entry's hold-back early.
+     - Low
+     - A freed CSB entry is kept out of the free vector for four cycles.
+       Three cycles clear the wake check, but the registered wait bit is
+       still high in *t* + 5. Section "Storage".
+     - assertion ``a_wait_fresh`` in ``hw_lsu_csb`` (no wait bit in the
+       first cycle of a new entry)
+   * - CSB-6
+     - The visibility bound was stated only for a write channel that never
+       stalls, and the assertion dropped an entry from the check after any
+       stall. No run with back-pressure checked a bound, and acceptance by
+       the L1D was taken for visibility, which the RVWMO contract does not
+       give.
+     - Low
+     - The write of an entry allocated in cycle *A* is accepted by cycle
+       *A* + 80 plus the cycles from *A* on in which the write channel stalls
+       or the L1D is offline. The time from acceptance to the done response
+       is bounded only by the L1D. ``a_visibility`` counts those cycles per
+       entry. *Interface Specification*, section "L1D writes", and Section
+       "Memory order".
+     - assertion ``a_visibility`` in ``hw_lsu_csb``
+   * - CSB-7
+     - RVTSO: the interface allowed a store to merge into the youngest entry
+       in the cycle in which that entry is selected, the merge that CSB-3
+       showed to lose a store. Its CSB rules used "unsent" and "ready"
+       without a definition and differed from the microarchitecture's, and
+       the concurrent-event table had no row for the new meeting points.
+     - Low
+     - The merge rule, with "unsent" and a reference for "ready", is stated
+       once in the *Interface Specification*, section "Store visibility",
+       and the merge rows are dropped from Section "Memory order". The
+       concurrent-event table has rows for a store meeting its line's entry
+       in the selection cycle and for two stores of one cycle to one line.
+     - assertion ``a_merge_sent`` in ``hw_lsu_csb`` and ``dv test
+       model_merge_write_stage`` for the selection cycle. Two stores of one
+       cycle to one line: not yet covered

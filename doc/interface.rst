@@ -360,11 +360,14 @@ lower write rate when writes miss.
 
 The CSB holds an entry back for a few cycles so that later stores can merge
 into it, but the hold is bounded. Let cycle *A* be the cycle in which the CSB
-accepts the store that allocates an entry. The write of that entry is
-accepted no later than cycle *A* + 80 when, in every cycle from *A* to the
-acceptance, the L1D is online (``STATUS[24]``) and the write channel does not
-stall (``l1d_wr_valid_o`` high and ``l1d_wr_ready_i`` low). The CSB checks
-this bound with an assertion.
+accepts the store that allocates an entry, and let *S* be the number of
+cycles from *A* until the write's acceptance in which the write channel
+stalls (``l1d_wr_valid_o`` high and ``l1d_wr_ready_i`` low) or the L1D is
+offline (``STATUS[24]`` low). The write of that entry is accepted no later
+than cycle *A* + 80 + *S*, and the CSB checks this bound with an assertion.
+Acceptance is not visibility. The write is performed by the cycle of its done
+response, and the time from acceptance to the done response is bounded only
+by the L1D.
 
 ``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
 ahead of the write. It is a hint that the L1D may drop, with no response.
@@ -501,6 +504,15 @@ result is correct and a test must accept both.
    * - A store moves from the SQ to the CSB while a load searches
      - The store is seen by the load's search in exactly one of the SQ and
        the CSB, and the load forwards or waits as for either.
+   * - A committed store meets the unsent CSB entry of its line in the
+       cycle in which that entry is selected for the write channel
+     - The store does not merge. It allocates a new entry, which is written
+       after the selected one, or is not accepted in that cycle when no
+       entry is free.
+   * - Two stores to one line are committed to the CSB in the same cycle
+     - Both builds merge them into one entry, the unsent entry of the line if
+       the first store can merge into it and a new entry otherwise. Where
+       their bytes overlap the younger store's bytes are kept.
    * - A CSB entry is freed (done) while a load reads the L1D
      - A load whose L1 stage is in or before the done cycle sees the CSB
        entry. A load whose L1 stage is after it reads the written bytes
@@ -555,14 +567,31 @@ load is never given data from a younger store.
 8.2 Store visibility
 --------------------
 
+Committed stores reach the L1D as line writes of CSB entries. An entry is
+unsent from its allocation until it is selected for the write channel, and
+sent from then until its done response frees it. A store merges only into an
+unsent entry of its line, so a store to a line whose entry is selected in the
+same cycle or earlier allocates a new entry. A new entry is held back for
+merges and is selected only once it is ready, as defined in the
+*Microarchitecture Specification*, section "CSB merge and drain". Two stores
+committed to one line in one cycle merge with each other, and the younger
+store's bytes are kept where they overlap.
+
 The two builds differ in the rules in the table below.
 
 ============================== ========================== ======================
 Rule                           RVWMO build                RVTSO build
 ============================== ========================== ======================
 CSB merge                      into the unsent entry of   into the youngest
-                               the same line              entry only
-CSB send order                 oldest ready entry first   first in, first out
+                               the store's line, of which entry, if it is
+                               there is at most one       unsent and of the
+                                                          store's line
+Second store of a cycle to     merges into the unsent     allocates a new entry
+another line                   entry of its line, or
+                               allocates
+CSB send order                 oldest ready entry first,  first in, first out,
+                               passing older entries      each entry once it is
+                               that are still held back   ready
 Write order to the L1D         any order across lines,    program order
                                program order per line
 Invalidation of a line read by marked, squashed when an   the oldest such load

@@ -247,9 +247,9 @@ to the CSB each cycle in order, and an accepted entry leaves the SQ. The
 second is accepted only with the first. A committed SC or AMO leaves alone
 and without a CSB insert, because the L1D has already performed it.
 
-A store merges into a CSB entry of the same line or takes a free entry, by
-the rules of Section 9.1, and two inserts to one line in the same cycle merge
-with each other. The CSB keeps the allocation order of its entries in an age
+A store merges into a CSB entry of its line or takes a free entry, by the
+rules of the *Interface Specification*, section "Store visibility". The CSB
+keeps the allocation order of its entries in an age
 matrix. A new entry is held back so that later stores can merge into it, and
 it becomes a send candidate once it is ready (Section 9.1). The CSB accept
 does not depend on the write channel's ready.
@@ -265,9 +265,8 @@ empty and one write leaves every cycle, with no bubble between entries. The
 selection is made from flops only, so the write channel's ready drives just
 the load enables of the two registers.
 
-An entry takes no store from the cycle in which it is selected until it is
-freed, and a store to its line then allocates a new entry. A store written in
-the selection cycle would otherwise miss the write register and be lost. The
+The merge compare leaves out the entry selected in the same cycle, because
+a store written into it then would miss the write register and be lost. The
 entry's data and mask therefore stay fixed while its index waits in the spill
 register. An entry is freed by the done response that carries its ID.
 
@@ -363,8 +362,16 @@ An SQ entry that leaves the SQ, and a CSB entry that is freed, keeps its
 contents and is not allocated again for two cycles. A load that matched the
 entry in search stage 1 therefore still reads the same store in L2 and L3.
 The SQ counts a departed entry as free from the next cycle, and the
-registered dispatch ready adds the second cycle. The CSB keeps each freed
-entry out of its free vector for two cycles.
+registered dispatch ready adds the second cycle.
+
+The CSB keeps each freed entry out of its free vector for four cycles, and a
+store can allocate it in the fifth cycle after its done response at the
+earliest. A load whose L1 is in the done cycle *t* can park with
+``WAIT_CSB`` on the entry at the end of L4 (cycle *t* + 3). Its first wake
+check is made in *t* + 4 and its bit of ``load_wait_i`` is still high in
+*t* + 5, one cycle after the wake. Both must see the old entry gone, because
+a load that waited on a new entry of the same index would hold it and end its
+hold-back early.
 
 4.6 SSIT RAM
 ------------
@@ -676,19 +683,13 @@ built.
 9.1 CSB merge and drain
 -----------------------
 
-A CSB entry is unsent from its allocation until it is selected (Section
-3.4), and sent from then until it is freed. The builds merge and send by the
-rules in the table below.
+The merge rules of both builds, and the terms unsent and sent, are those of
+the *Interface Specification*, section "Store visibility". The send
+candidate is chosen by the rule in the table below.
 
 ===================== ================================ =======================
 Rule                  RVWMO build                      RVTSO build
 ===================== ================================ =======================
-Merge target          the unsent entry of the store's  the youngest entry, if
-                      line, of which there is at most  it is unsent and of the
-                      one                              store's line
-Second store of a     merges into the unsent entry of  merges only with the
-cycle                 its own line, which need not be  first store of the
-                      the first store's                same line
 Send candidate        the oldest ready entry, passing  the oldest unsent
                       older entries that are still     entry, once it is
                       held back                        ready
@@ -713,7 +714,7 @@ Byte mask full                               both    second cycle after the
 No store taken for four cycles               both    cycle *W* + 5
 A younger entry allocated                    RVTSO   cycle after that
                                                      allocation
-Allocated 64 cycles ago                      both    cycle *A* + 64
+Age count at 63 (cycle *A* + 63)             both    cycle *A* + 64
 Fewer than two entries free                  both    cycle after a cycle with
                                                      fewer than two free
 A load waits on the entry (``load_wait_i``)  both    cycle after the bit is
@@ -723,7 +724,8 @@ Drain request (``drain_req_i``)              both    cycle after the request
 ============================================ ======= ==========================
 
 In the table *A* is the cycle in which the entry was allocated and *W* is the
-cycle of its last store, counting the allocation as a store. The free count
+cycle of its last store, counting the allocation as a store. The age count
+is 1 in cycle *A* + 1, rises by one a cycle and stops at 63. The free count
 excludes entries within their reuse delay (Section 4.5). The load wait and
 drain request inputs are registered in the LQ and the ordering unit, so each
 adds one more cycle from the event that raises it. In the RVTSO build an
@@ -731,12 +733,21 @@ entry is ready from the cycle after the next allocation, so only the
 youngest entry is held back for longer.
 
 The visibility bound of the *Interface Specification*, section "L1D writes",
-follows from the age condition. In cycle *A* + 64 the entry is ready, and so
-is every older entry, of which there are at most 15. If the write channel
-does not stall from cycle *A* on, the spill register is empty from cycle
-*A* + 1, and a ready entry is selected in every cycle. The older entries and
+follows from the age condition, which holds in cycle *A* + 63. In cycle
+*A* + 64 the entry is ready, and so is every older entry, of which there are
+at most 15. If the write channel does not stall from cycle *A* on, the spill
+register is empty from cycle *A* + 1, and a ready entry is selected in every
+cycle. The older entries and
 then this one are therefore selected by cycle *A* + 79, and its write is
 accepted in cycle *A* + 80.
+
+Each cycle in which the write channel stalls or the L1D is offline costs one
+selection slot and moves the bound by one cycle. An index selected in a stall
+cycle waits in the spill register and is loaded in the first cycle after the
+stall, while selection pauses for that cycle. The next selection is loaded in
+the cycle after, so no further bubble follows. The assertion
+``a_visibility`` counts these cycles per entry from its allocation until its
+write is accepted.
 
 9.2 Invalidations and evictions
 -------------------------------

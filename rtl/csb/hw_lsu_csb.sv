@@ -46,6 +46,7 @@ module hw_lsu_csb
   localparam logic        TSO         = (MemModel == MM_RVTSO);
   localparam int unsigned IDLE_LIMIT  = 4;
   localparam int unsigned AGE_LIMIT   = 64;
+  localparam int unsigned REUSE_DELAY = 4;
   localparam int unsigned IDLE_W      = $clog2(IDLE_LIMIT + 1);
   localparam int unsigned AGE_W       = $clog2(AGE_LIMIT);
   // verilog_format: on
@@ -89,7 +90,7 @@ module hw_lsu_csb
   entry_vec_t                                open_q;
   entry_vec_t                                sent_q;
   entry_vec_t                                ready_q;
-  entry_vec_t [          1:0]                freed_q;
+  entry_vec_t [REUSE_DELAY-1:0]              freed_q;
   logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] older_q;
   logic                                      online_q;
 
@@ -157,7 +158,16 @@ module hw_lsu_csb
     end
   end
 
-  assign free      = ~valid_q & ~freed_q[0] & ~freed_q[1];
+  // Keep a freed entry out of the free vector for four cycles. A load that
+  // matched it in the done cycle parks on it three cycles later, and both its
+  // wake and its load_wait_i bit must see the old entry gone.
+  always_comb begin
+    free = ~valid_q;
+    for (int d = 0; d < REUSE_DELAY; d++) begin
+      free &= ~freed_q[d];
+    end
+  end
+
   assign free_low  = lowest_one(free);
   assign free_high = highest_one(free);
   assign any_free  = |free;
@@ -275,8 +285,7 @@ module hw_lsu_csb
     end else begin
       valid_q    <= (valid_q & ~done_vec) | alloc_vec;
       sent_q     <= (sent_q | selected) & ~done_vec & ~alloc_vec;
-      freed_q[0] <= done_vec;
-      freed_q[1] <= freed_q[0];
+      freed_q    <= {freed_q[REUSE_DELAY-2:0], done_vec};
       if (TSO && (alloc_vec != '0)) begin
         open_q <= youngest_new;
       end else begin
@@ -329,8 +338,8 @@ module hw_lsu_csb
     end
   end
 
-  // Both counters read 1 in the cycle after a reset of the count, so a
-  // condition seen in cycle A + 63 makes the entry ready in cycle A + 64.
+  // Both counters restart at 1, so the age seen in cycle A + 63 makes an entry
+  // allocated in cycle A ready in cycle A + 64.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
@@ -477,37 +486,38 @@ module hw_lsu_csb
   `HW_COVER(c_held_back, (unsent != '0) && (ready_unsent == '0))
 
 `ifndef SYNTHESIS
-  // Write acceptance and the visibility bound, per entry
-  localparam int unsigned VISIBLE_LIMIT = AGE_LIMIT + CSB_DEPTH;
+  // Write acceptance and the visibility bound, per entry. The bound is the
+  // specified figure, kept apart from AGE_LIMIT so that a change of the
+  // hold-back cannot move it. Every cycle from allocation on in which the
+  // write channel stalls or the L1D is offline extends it by one cycle.
+  localparam int unsigned VISIBLE_LIMIT = 80;
 
-  entry_vec_t accepted_q;
-  entry_vec_t unbounded_q;
-  int unsigned life_q[CSB_DEPTH];
+  entry_vec_t  accepted_q;
+  int unsigned life_q    [CSB_DEPTH];
+  int unsigned stalled_q [CSB_DEPTH];
   logic        wr_fire;
-  logic        wr_stall;
+  logic        wr_blocked;
 
-  assign wr_fire  = l1d_wr_valid_o && l1d_wr_ready_i;
-  assign wr_stall = l1d_wr_valid_o && !l1d_wr_ready_i;
+  assign wr_fire    = l1d_wr_valid_o && l1d_wr_ready_i;
+  assign wr_blocked = (l1d_wr_valid_o && !l1d_wr_ready_i) || !online_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      accepted_q  <= '0;
-      unbounded_q <= '0;
+      accepted_q <= '0;
       for (int i = 0; i < CSB_DEPTH; i++) begin
-        life_q[i] <= 0;
+        life_q[i]    <= 0;
+        stalled_q[i] <= 0;
       end
     end else begin
       for (int i = 0; i < CSB_DEPTH; i++) begin
         if (alloc_vec[i]) begin
-          accepted_q[i]  <= 1'b0;
-          unbounded_q[i] <= wr_stall || !online_q;
-          life_q[i]      <= 1;
-        end else begin
-          accepted_q[i]  <= accepted_q[i] || (wr_fire && (wr_q.id == csb_idx_t'(i)));
-          unbounded_q[i] <= unbounded_q[i] || wr_stall || !online_q;
-          if (life_q[i] <= VISIBLE_LIMIT) begin
-            life_q[i] <= life_q[i] + 1;
-          end
+          accepted_q[i] <= 1'b0;
+          life_q[i]     <= 1;
+          stalled_q[i]  <= wr_blocked ? 1 : 0;
+        end else if (valid_q[i] && !accepted_q[i]) begin
+          accepted_q[i] <= wr_fire && (wr_q.id == csb_idx_t'(i));
+          life_q[i]     <= life_q[i] + 1;
+          stalled_q[i]  <= stalled_q[i] + (wr_blocked ? 1 : 0);
         end
       end
     end
@@ -518,8 +528,19 @@ module hw_lsu_csb
   always_comb begin
     visible_late = 1'b0;
     for (int i = 0; i < CSB_DEPTH; i++) begin
-      visible_late |= valid_q[i] && !accepted_q[i] && !unbounded_q[i]
-                   && (life_q[i] > VISIBLE_LIMIT);
+      visible_late |= valid_q[i] && !accepted_q[i]
+                   && (life_q[i] > VISIBLE_LIMIT + stalled_q[i]);
+    end
+  end
+
+  // New entries, which no load can wait on yet
+  entry_vec_t fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= alloc_vec;
     end
   end
 
@@ -570,6 +591,7 @@ module hw_lsu_csb
                    && !(valid_q[l1d_done_id_i] && accepted_q[l1d_done_id_i]))
   `HW_ASSERT_NEVER(a_done_line_order, done_line_error)
   `HW_ASSERT_NEVER(a_visibility, visible_late)
+  `HW_ASSERT_NEVER(a_wait_fresh, |(load_wait_i & fresh_q))
   `HW_ASSERT_NEVER(a_line_send_order, line_send_error)
   `HW_ASSERT_NEVER(a_open_line_unique, open_line_error)
   `HW_ASSERT_NEVER(a_age_consistent, age_error)
