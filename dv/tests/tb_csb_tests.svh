@@ -342,8 +342,8 @@ class tb_csb_tests extends tb_review_tests;
       env.prog.ops[$].hold = (r % 24) / 2;
 
       // Every fourth round commits a third store with the second, as the
-      // second insert of the same cycle
-      if (r % 4 == 3) void'(add_store(x + 64'h10, 64'h7400_0000 + 64'(r), 0, SIZE_W));
+      // second insert of the same cycle, over four of the second's bytes
+      if (r % 4 == 3) void'(add_store(x + 64'hc, 64'h7400_0000 + 64'(r), 0, SIZE_W));
       second.push_back(env.prog.ops.size() - 1);
     end
     start();
