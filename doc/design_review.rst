@@ -253,8 +253,9 @@ Microarchitecture Specification*.
      - A freed CSB entry is kept out of the free vector for four cycles.
        Three cycles clear the wake check, but the registered wait bit is
        still high in *t* + 5. Section "Storage".
-     - assertion ``a_wait_fresh`` in ``hw_lsu_csb`` (no wait bit in the
-       first cycle of a new entry)
+     - Not yet covered. The assertion ``a_wait_fresh`` in ``hw_lsu_csb``
+       checks that no wait bit is seen in the first cycle of a new entry,
+       but no test is known to reach the case.
    * - CSB-6
      - The visibility bound was stated only for a write channel that never
        stalls, and the assertion dropped an entry from the check after any

@@ -574,8 +574,7 @@ unsent entry of its line, so a store to a line whose entry is selected in the
 same cycle or earlier allocates a new entry. A new entry is held back for
 merges and is selected only once it is ready, as defined in the
 *Microarchitecture Specification*, section "CSB merge and drain". Two stores
-committed to one line in one cycle merge with each other, and the younger
-store's bytes are kept where they overlap.
+committed to one line in one cycle are covered in Section 7.
 
 The two builds differ in the rules in the table below.
 

@@ -249,10 +249,10 @@ and without a CSB insert, because the L1D has already performed it.
 
 A store merges into a CSB entry of its line or takes a free entry, by the
 rules of the *Interface Specification*, section "Store visibility". The CSB
-keeps the allocation order of its entries in an age
-matrix. A new entry is held back so that later stores can merge into it, and
-it becomes a send candidate once it is ready (Section 9.1). The CSB accept
-does not depend on the write channel's ready.
+keeps the allocation order of its entries in an age matrix. A new entry is
+held back so that later stores can merge into it, and it becomes a send
+candidate once it is ready (Section 9.1). The CSB accept does not depend on
+the write channel's ready.
 
 The write output stage has two registers. The write register drives the
 write channel, and the spill register holds the index of one selected entry.
@@ -359,7 +359,7 @@ would not tell the responses apart.
 ---------------
 
 An SQ entry that leaves the SQ, and a CSB entry that is freed, keeps its
-contents and is not allocated again for two cycles. A load that matched the
+contents and is not allocated again for at least two cycles. A load that matched the
 entry in search stage 1 therefore still reads the same store in L2 and L3.
 The SQ counts a departed entry as free from the next cycle, and the
 registered dispatch ready adds the second cycle.
@@ -369,9 +369,9 @@ store can allocate it in the fifth cycle after its done response at the
 earliest. A load whose L1 is in the done cycle *t* can park with
 ``WAIT_CSB`` on the entry at the end of L4 (cycle *t* + 3). Its first wake
 check is made in *t* + 4 and its bit of ``load_wait_i`` is still high in
-*t* + 5, one cycle after the wake. Both must see the old entry gone, because
-a load that waited on a new entry of the same index would hold it and end its
-hold-back early.
+*t* + 5, one cycle after the wake. Both must see the old entry gone. A wake
+check that found a new entry of the same index would make the load wait on
+it, and a wait bit seen by a new entry would end its hold-back early.
 
 4.6 SSIT RAM
 ------------
@@ -732,14 +732,13 @@ adds one more cycle from the event that raises it. In the RVTSO build an
 entry is ready from the cycle after the next allocation, so only the
 youngest entry is held back for longer.
 
-The visibility bound of the *Interface Specification*, section "L1D writes",
+The acceptance bound of the *Interface Specification*, section "L1D writes",
 follows from the age condition, which holds in cycle *A* + 63. In cycle
 *A* + 64 the entry is ready, and so is every older entry, of which there are
 at most 15. If the write channel does not stall from cycle *A* on, the spill
 register is empty from cycle *A* + 1, and a ready entry is selected in every
-cycle. The older entries and
-then this one are therefore selected by cycle *A* + 79, and its write is
-accepted in cycle *A* + 80.
+cycle. The older entries and then this one are therefore selected by cycle
+*A* + 79, and its write is accepted in cycle *A* + 80.
 
 Each cycle in which the write channel stalls or the L1D is offline costs one
 selection slot and moves the bound by one cycle. An index selected in a stall
