@@ -11,7 +11,9 @@ had no part in the plan and were given only the requirements and the plan.
 They worked concrete cases through it step by step, and each finding below is
 a failing case that they could show. A second reading of the plan found the
 cases DR-15 to DR-20. Every later change to the architecture is reviewed in
-the same way and adds its rows here.
+the same way and adds its rows here. The review of the change that lets the
+CSB hold entries back and, in the RVWMO build, drain out of order found the
+cases numbered from CSB-1 on.
 
 The findings, their fixes and the tests that cover them are listed in the
 table below. Sections named in the fix column are those of the *Headway-LSU
@@ -72,7 +74,7 @@ Microarchitecture Specification*.
      - Medium (target 3)
      - Each store records its LFST predecessor and is set-resolved only after
        it. Section "Store-set prediction".
-     - Not yet covered (store-set predictor and store queue)
+     - ``dv test dr5_set_order``
    * - DR-6
      - A flush compared the ROB ids of committed stores still in the SQ.
        Their retired ids had wrapped and looked younger than the flush point,
@@ -114,7 +116,7 @@ Microarchitecture Specification*.
      - A dependence counts only while the named entry is an older live store.
        Writes from killed or unallocated slots are dropped, and entries are
        cleared on set-resolve, leave and kill. Section "Store-set prediction".
-     - Not yet covered (store-set predictor)
+     - ``dv test dr10_stale_lfst``
    * - DR-11
      - The L1D write channel stalls on a write miss and performs writes in
        order, so one write miss is outstanding at a time. An 8-byte
@@ -132,7 +134,7 @@ Microarchitecture Specification*.
      - The CSB keeps allocation order, and the youngest overlapping entry
        forwards when it covers the load. Section "Disambiguation and
        forwarding".
-     - Not yet covered (committed store buffer)
+     - ``dv test dr12_csb_youngest``
    * - DR-13
      - On the target 1 mix, stores to distinct lines need 0.95 line writes a
        cycle, 95% of the single write port. Any bubble between writes stalls
@@ -145,9 +147,10 @@ Microarchitecture Specification*.
      - A first training changes two SSIT entries, two cycles of a one-port
        RAM, but dispatch was held for one.
      - Low
-     - Dispatch is held for the read cycle and for each write cycle of a
-       training. Section "Store-set prediction".
-     - Not yet covered (store-set predictor)
+     - Dispatch is held for each write cycle of a training. The read uses
+       SSIT copies that dispatch leaves idle, and costs one more held cycle
+       only when fewer than two are idle. Section "Store-set prediction".
+     - ``dv test dr14_training_hold``
    * - DR-15
      - Head busy fell at the atomic's writeback, before it retired. An
        interrupt in between flushed the head and the AMO was performed twice.
@@ -198,3 +201,127 @@ Microarchitecture Specification*.
      - An SC with ``aq`` is a barrier, and holds younger loads until its
        response, success or failure. Section "Memory order".
      - ``dv test review_sc_aq``
+   * - DR-21
+     - The violation search squashed a load in L2 that parked in L3 for a
+       reason found only there (store data not written, partial SQ or CSB
+       overlap, MSHRs busy, a barrier), and an LR or split load parked for
+       the ROB head. Each such squash cost a full flush, and when the parking
+       load was the oldest match it also hid the next-oldest violator.
+     - Medium (target 3)
+     - LRs and split loads leave the search. The loads in L2 and L3 are kept
+       apart from the LQ candidates until S3, where a pass that took no data
+       is dropped before the oldest candidate is chosen. Section "Violations
+       and recovery".
+     - Not yet covered (directed test per park reason, squash count against
+       the reference model)
+   * - DR-22
+     - A load younger than a barrier sent its L1D request, which was then
+       killed in L2. Held loads used L1D request slots, and a load replayed
+       again and again behind a long fence kept doing so.
+     - Low
+     - The barrier compare is made in L0 and a held load sends no request.
+       Section "Memory order".
+     - Not yet covered (count of killed requests while a barrier is active)
+   * - DR-23
+     - The rule for when a DTLB request may be raised was not written down,
+       so a request for a pipe slot that held no live operation could not be
+       told from a correct one, at the ports or in the pipes.
+     - Low
+     - A request is raised only for an operation issued or replayed into L0
+       or S0 in the cycle before and not killed by then. Each pipe asserts
+       it (*Interface Specification*, section "DTLB").
+     - Pipe assertion ``a_tlb_request_live``
+   * - DR-24
+     - The RVWMO marked-load check compared only the page offset and the byte
+       mask, so a load of another page with the same offset squashed a marked
+       load without need.
+     - Low
+     - The check compares the full physical doubleword address, like the
+       store violation search in the same cycle. Section "Memory order".
+     - Not yet covered (marked load and an older load of another page)
+   * - CSB-1
+     - RVWMO: a doubleword store is sent in entry E1, and a word store to the
+       same line then allocates E2, which is also sent. The L1D performs E1
+       and then E2 but returns the done of E2 first. E2 is freed, and a
+       younger load of the doubleword forwards all eight bytes from E1, four
+       of them stale.
+     - High
+     - The done responses of one line arrive in acceptance order (*Interface
+       Specification*, section "L1D writes"), and the CSB asserts it
+       (``a_done_line_order``). Section "Memory order".
+     - assertion ``a_done_line_order`` in ``hw_lsu_csb``, ``dv test
+       csb_two_entries``
+   * - CSB-2
+     - A sent entry stays valid after another hart takes and writes its
+       line, so a younger load forwards the overwritten value (message
+       passing, in which the reader has stored to the data location
+       earlier).
+     - High
+     - Ruled out by the rule that a write's done response precedes any later
+       invalidation of its line (*Interface Specification*, section "L1D
+       writes"), as for DR-19.
+     - ``dv test review_done_before_inval``
+   * - CSB-3
+     - An entry is selected in cycle 0 and loaded into the write output
+       register. A committed store to its line merges into it in the same
+       cycle, because only the entry being sent refused merges, and the
+       store's bytes are never written.
+     - High
+     - An entry takes no store from the cycle in which it is selected until
+       it is freed, and a store to its line allocates a new entry. Section
+       "Pipelines".
+     - assertion ``a_merge_sent`` in ``hw_lsu_csb``, ``dv test
+       csb_select_merge``
+   * - CSB-4
+     - An entry is allocated in cycle *A* behind 15 older unsent entries,
+       with a ready L1D. Its age condition "allocated 64 cycles ago" first
+       holds in *A* + 64 and sets the ready flag at the end of that cycle,
+       so the specification allows acceptance in *A* + 81. The RTL makes the
+       entry ready in *A* + 64 and the bound is *A* + 80.
+     - Low
+     - The condition is given as the age count, which reaches 63 in cycle
+       *A* + 63, so the table, the derivation and the RTL agree on ready
+       from *A* + 64. Section "Memory order".
+     - assertion ``a_visibility`` in ``hw_lsu_csb``
+   * - CSB-5
+     - Both builds: the done of entry E arrives in cycle *t*, and a load
+       whose L1 is in *t* matches E and parks with ``WAIT_CSB`` on it at the
+       end of L4 (*t* + 3). With a reuse delay of two cycles a store
+       allocates E again in *t* + 3. The load's first wake check in *t* + 4
+       sees E valid and waits on the new entry, and its ``load_wait_i`` bit
+       ends that entry's hold-back early.
+     - Low
+     - A freed CSB entry is kept out of the free vector for four cycles.
+       Three cycles clear the wake check, but the registered wait bit is
+       still high in *t* + 5. Section "Storage".
+     - Not yet covered. The assertion ``a_wait_fresh`` in ``hw_lsu_csb``
+       checks that no wait bit is seen in the first cycle of a new entry,
+       but no test is known to reach the case.
+   * - CSB-6
+     - The visibility bound was stated only for a write channel that never
+       stalls, and the assertion dropped an entry from the check after any
+       stall. No run with back-pressure checked a bound, and acceptance by
+       the L1D was taken for visibility, which the RVWMO contract does not
+       give.
+     - Low
+     - The write of an entry allocated in cycle *A* is accepted by cycle
+       *A* + 80 plus the cycles from *A* on in which the write channel stalls
+       or the L1D is offline. The time from acceptance to the done response
+       is bounded only by the L1D. ``a_visibility`` counts those cycles per
+       entry. *Interface Specification*, section "L1D writes", and Section
+       "Memory order".
+     - assertion ``a_visibility`` in ``hw_lsu_csb``
+   * - CSB-7
+     - RVTSO: the interface allowed a store to merge into the youngest entry
+       in the cycle in which that entry is selected, the merge that CSB-3
+       showed to lose a store. Its CSB rules used "unsent" and "ready"
+       without a definition and differed from the microarchitecture's, and
+       the concurrent-event table had no row for the new meeting points.
+     - Low
+     - The merge rule, with "unsent" and a reference for "ready", is stated
+       once in the *Interface Specification*, section "Store visibility",
+       and the merge rows are dropped from Section "Memory order". The
+       concurrent-event table has rows for a store meeting its line's entry
+       in the selection cycle and for two stores of one cycle to one line.
+     - assertion ``a_merge_sent`` in ``hw_lsu_csb``, ``dv test
+       model_merge_write_stage`` and ``dv test csb_select_merge``

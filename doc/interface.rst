@@ -152,9 +152,10 @@ following cycle.
 
 ``disp_ready_o`` is a flop. It is high only when at least four LQ entries and
 four SQ entries are free after the allocations of the current cycle, and it is
-low in the cycle after a flush and for two or three cycles each time the
-store-set predictor trains (it reads its table, then writes one or two
-entries). Slots presented in a cycle with ``flush_valid_i``
+low in the cycle after a flush and for one cycle per table write each time
+the store-set predictor trains (one or two writes). A training read costs one
+more low cycle only when the group of its cycle reads more than two table
+copies. Slots presented in a cycle with ``flush_valid_i``
 are never allocated, whatever ``disp_ready_o`` shows, because every such slot
 is younger than the flush point. For the same reason a dispatch group or an
 issue killed by a flush may be withdrawn in the flush cycle.
@@ -255,7 +256,10 @@ wakeup.
 load, inclusive, because the load may have read a stale value. The ROB must
 issue that flush before it retires the load, unless an older flush has killed
 the load already. The LSU shows at most one request a cycle, always the oldest
-load found in that cycle.
+load found in that cycle. The request is decided in the cycle in which it is
+shown, from the L1D load response and the flush of that cycle, so
+``replay_valid_o`` and ``replay_rob_id_o`` are not driven from flops. A
+request never names a load that the flush of the same cycle kills.
 
 ``head_busy_o`` is high while an atomic operation at the ROB head has been or
 may be performed by the L1D and has not yet retired. It rises one cycle before
@@ -275,6 +279,13 @@ fault} is returned combinationally in the same cycle. ``hit`` low is a miss,
 for which the DTLB starts a walk on its own. With ``hit`` high, a fault flag
 reports a fault, and otherwise the physical page is valid. A page fault takes
 priority over an access fault.
+
+A request is raised only for a live operation. That is an operation issued
+or replayed into L0 (S0) of the same pipe in the previous cycle, from the
+scheduler or from a live LQ (SQ) entry, and not killed by the flush of that
+cycle or of the cycle before. The request is driven from a flop, so a flush
+in the request cycle itself does not withdraw it. A translated load replay
+and an LR, SC or AMO found misaligned raise no request.
 
 ``dtlb_refill_i`` is a one-cycle pulse that is sent when a walk finishes,
 successfully or with a fault. A lookup from the next cycle on sees the result.
@@ -308,7 +319,11 @@ busy) owes nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed.
 ``l1d_idle_i`` is high when no request of this LSU is outstanding in the L1D:
 no miss data, write done or atomic response owed.
 
-The LSU never sends a request whose ID has miss data still owed.
+The LSU never sends a request whose ID has miss data still owed, and never
+one for a load that is younger than an incomplete barrier (an older FENCE
+with R in its successor set, FENCE.TSO or FENCE.I, an LR, SC or AMO with
+``aq``, and in the RVTSO build every LR, SC and AMO). A request is killed
+only after a DTLB miss or fault or a flush of the load.
 
 4.3 L1D miss data
 -----------------
@@ -321,17 +336,53 @@ accepted and dropped.
 4.4 L1D writes
 --------------
 
-The CSB sends one line write a cycle, ``l1d_wr_o`` = {CSB entry ID, line
-address, 64 data bytes, 64-bit byte mask}. Only masked bytes are written. The
-write channel's ready falls while a write waits for its line or for a free
-MSHR. Every accepted write is answered by one done response
-(``l1d_wr_done_valid_i``, ``l1d_wr_done_id_i``). The L1D contract is:
+The CSB sends at most one line write a cycle, ``l1d_wr_o`` = {CSB entry ID,
+line address, 64 data bytes, 64-bit byte mask}. Only masked bytes are
+written, and the mask is never empty. Every accepted write is answered by
+exactly one done response (``l1d_wr_done_valid_i``, ``l1d_wr_done_id_i``) in a
+later cycle, and the response frees the CSB entry. A write is performed by the
+cycle of its done response, and a load request made after that cycle returns
+the written bytes.
 
-* Accepted writes are performed in the order in which they were accepted.
-* A write is performed by the cycle of its done response. A load request made
-  after that cycle returns the written bytes.
+The order in which the L1D performs writes depends on the build, as given in
+the table below.
+
+======================== ============================ ========================
+Rule                     RVWMO build                  RVTSO build
+======================== ============================ ========================
+Writes to one line       performed in acceptance      performed in acceptance
+                         order                        order
+Writes to different      performed in any order, and  performed in acceptance
+lines                    a write that waits for its   order
+                         line or an MSHR is held in
+                         the L1D while later writes
+                         go ahead
+``l1d_wr_ready_i`` low   only when the L1D can hold   while a write waits for
+                         no more writes               its line or an MSHR, and
+                                                      when no more writes can
+                                                      be held
+======================== ============================ ========================
+
+In both builds the L1D must also meet the two rules below.
+
+* The done responses of the writes to one line are sent in the order in which
+  the writes were accepted. The CSB checks this with an assertion.
 * The done response of a write is sent at least one cycle before any later
   invalidation or eviction of its line is shown to the LSU.
+
+The RVWMO build also works with an L1D that meets the RVTSO contract, at a
+lower write rate when writes miss.
+
+The CSB holds an entry back for a few cycles so that later stores can merge
+into it, but the hold is bounded. Let cycle *A* be the cycle in which the CSB
+accepts the store that allocates an entry, and let *S* be the number of
+cycles from *A* until the write's acceptance in which the write channel
+stalls (``l1d_wr_valid_o`` high and ``l1d_wr_ready_i`` low) or the L1D is
+offline (``STATUS[24]`` low). The write of that entry is accepted no later
+than cycle *A* + 80 + *S*, and the CSB checks this bound with an assertion.
+Acceptance is not visibility. The write is performed by the cycle of its done
+response, and the time from acceptance to the done response is bounded only
+by the L1D.
 
 ``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
 ahead of the write. It is a hint that the L1D may drop, with no response.
@@ -385,9 +436,7 @@ Offset  Name                  Access Contents
 0x28    ``CNT_MISSES``        RW     L1D miss responses to loads not
                                      killed by a flush
 0x30    ``CNT_PRED_WAITS``    RW     loads parked on a predicted dependence
-0x38    ``CNT_FALSE_WAITS``   RW     loads that waited on a predicted
-                                     dependence and then wrote back without
-                                     forwarding
+0x38    ``CNT_FALSE_WAITS``   RW     false waits, defined below the table
 0x40    ``CNT_VIOLATIONS``    RW     replay requests for store-load
                                      violations
 0x48    ``CNT_INV_SQUASHES``  RW     replay requests caused by invalidations
@@ -411,6 +460,13 @@ n   Reason                      Wake event
 9   miss                        the miss data arrives
 10  executed at the ROB head    the ordering logic finishes it
 === =========================== ===========================================
+
+A false wait is a wait of a load on its predicted dependence (wait reason 1)
+in store-set mode, where the predicted store's bytes, once its address is
+known, do not overlap the load's bytes. Two accesses overlap when they have
+the same physical doubleword and at least one byte in common. A false wait is
+counted once, when the load's first pass after the wait ends, and a load that
+waits again after a flush is counted again.
 
 Counters count up by the number of events in a cycle and wrap, one cycle
 after the event. A write sets a counter to the written value, and an event
@@ -468,6 +524,15 @@ result is correct and a test must accept both.
    * - A store moves from the SQ to the CSB while a load searches
      - The store is seen by the load's search in exactly one of the SQ and
        the CSB, and the load forwards or waits as for either.
+   * - A committed store meets the unsent CSB entry of its line in the
+       cycle in which that entry is selected for the write channel
+     - The store does not merge. It allocates a new entry, which is written
+       after the selected one, or is not accepted in that cycle when no
+       entry is free.
+   * - Two stores to one line are committed to the CSB in the same cycle
+     - Both builds merge them into one entry, the unsent entry of the line if
+       the first store can merge into it and a new entry otherwise. Where
+       their bytes overlap the younger store's bytes are kept.
    * - A CSB entry is freed (done) while a load reads the L1D
      - A load whose L1 stage is in or before the done cycle sees the CSB
        entry. A load whose L1 stage is after it reads the written bytes
@@ -522,13 +587,30 @@ load is never given data from a younger store.
 8.2 Store visibility
 --------------------
 
+Committed stores reach the L1D as line writes of CSB entries. An entry is
+unsent from its allocation until it is selected for the write channel, and
+sent from then until its done response frees it. A store merges only into an
+unsent entry of its line, so a store to a line whose entry is selected in the
+same cycle or earlier allocates a new entry. A new entry is held back for
+merges and is selected only once it is ready, as defined in the
+*Microarchitecture Specification*, section "CSB merge and drain". Two stores
+committed to one line in one cycle are covered in Section 7.
+
 The two builds differ in the rules in the table below.
 
 ============================== ========================== ======================
 Rule                           RVWMO build                RVTSO build
 ============================== ========================== ======================
-CSB merge                      into the open entry of     into the youngest
-                               the same line              entry only
+CSB merge                      into the unsent entry of   into the youngest
+                               the store's line, of which entry, if it is
+                               there is at most one       unsent and of the
+                                                          store's line
+Second store of a cycle to     merges into the unsent     allocates a new entry
+another line                   entry of its line, or
+                               allocates
+CSB send order                 oldest ready entry first,  first in, first out,
+                               passing older entries      each entry once it is
+                               that are still held back   ready
 Write order to the L1D         any order across lines,    program order
                                program order per line
 Invalidation of a line read by marked, squashed when an   the oldest such load

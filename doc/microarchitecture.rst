@@ -83,6 +83,7 @@ Module                Directory     Job
 ``hw_lsu_csr``        ``rtl/top``   control, status and event counters
 ``hw_lsu_ssp``        ``rtl/ssp``   SSIT, LFST, training and clearing
 ``hw_ram_1rw``        ``rtl/ram``   one-port RAM wrapper
+``hw_onehot_mux``     ``rtl/lib``   AND-OR multiplexer under a one-hot select
 ``hw_lsu_lq``         ``rtl/lq``    LQ pointers, owed bits, miss data, late
                                     port
 ``hw_lsu_lq_entry``   ``rtl/lq``    state of one LQ entry
@@ -101,6 +102,8 @@ Module                Directory     Job
 ``hw_lsu_csb_search`` ``rtl/csb``   two-stage CSB search of one load pipe
 ``hw_lsu_ld_pipe``    ``rtl/pipe``  one load pipe, L0 to L4
 ``hw_lsu_st_pipe``    ``rtl/pipe``  one store address pipe, S0 to S3
+``hw_lsu_flush_kill`` ``rtl/pipe``  flush kill of every stage of one pipe
+``hw_lsu_dtlb_port``  ``rtl/pipe``  DTLB request and response of one pipe
 ``hw_lsu_order``      ``rtl/order`` fences, atomics, reservation and fault
                                     reports at the ROB head
 ===================== ============= ==========================================
@@ -162,10 +165,10 @@ Stage Work
 L0    Select the LQ replay if one is offered, otherwise the scheduler issue.
       Read the entry's fields from the LQ. AGU, or the page and offset kept
       in the entry for a replay. Split check and the misalignment check of
-      an LR.
+      an LR. Barrier compare.
 L1    DTLB lookup unless the entry is translated. L1D request with the page
       offset and the LQ index as ID. Search stage 1 in the SQ and the CSB.
-      Barrier compare. Seen bits start.
+      Seen bits start.
 L2    Physical page and kill to the L1D. Search stage 2. Speculative wakeup.
       For a translated load the physical address and byte mask are written
       to the LQ entry at the end of the stage, and the entry's
@@ -174,10 +177,10 @@ L3    L1D response and forwarding result. Outcome chosen.
 L4    Writeback or cancel from flops. Outcome written to the LQ entry.
 ===== ========================================================================
 
-The L1D request is made only for a load (not an LR) that is not split, while
-the L1D is online and the response-owed bit of the load's index is clear. It
-is killed in L2 when, in L1, the lookup missed or faulted, the load was
-flushed, or the load was found younger than the barrier. The wakeup in L2 is
+The L1D request is made only for a load (not an LR) that is not split and not
+younger than the barrier, while the L1D is online and the response-owed bit
+of the load's index is clear. It is killed in L2 when, in L1, the lookup
+missed or faulted or the load was flushed. The wakeup in L2 is
 raised for a load that reached L2 translated without a fault, is neither
 split nor an LR, and is not held by the barrier. Every load woken in L2 that
 does not write back in L4 shows a cancel in L4, including a load that a flush
@@ -247,17 +250,28 @@ to the CSB each cycle in order, and an accepted entry leaves the SQ. The
 second is accepted only with the first. A committed SC or AMO leaves alone
 and without a CSB insert, because the L1D has already performed it.
 
-A store merges into an open CSB entry of the same line or takes a free
-entry, by the rules of Section 9.1, and two inserts to one line in the same
-cycle merge with each other. The CSB keeps the allocation order of its
-entries in an age matrix. The oldest entry that has not been sent is the
-send candidate, and it stops taking stores from the first cycle in which it
-is the candidate, so that no merge is lost from a write being loaded. The
-candidate is loaded into the write output register in
-every cycle in which the register is empty or its write is accepted, so
-writes leave with no bubble between entries. An entry is freed by the done
-response that carries its ID. The CSB accept does not depend on the write
-channel's ready.
+A store merges into a CSB entry of its line or takes a free entry, by the
+rules of the *Interface Specification*, section "Store visibility". The CSB
+keeps the allocation order of its entries in an age matrix. A new entry is
+held back so that later stores can merge into it, and it becomes a send
+candidate once it is ready (Section 9.1). The CSB accept does not depend on
+the write channel's ready.
+
+The write output stage has two registers. The write register drives the
+write channel, and the spill register holds the index of one selected entry.
+The send candidate is selected in every cycle in which the L1D is online and
+the spill register is empty. It is loaded into the write register when that
+register is empty or its write is accepted, and into the spill register
+otherwise. A waiting spill index moves into the write register first, so
+writes leave in selection order. With a ready L1D the spill register stays
+empty and one write leaves every cycle, with no bubble between entries. The
+selection is made from flops only, so the write channel's ready drives just
+the load enables of the two registers.
+
+The merge compare leaves out the entry selected in the same cycle, because
+a store written into it then would miss the write register and be lost. The
+entry's data and mask therefore stay fixed while its index waits in the spill
+register. An entry is freed by the done response that carries its ID.
 
 4. Storage
 ==========
@@ -275,7 +289,8 @@ Structure         Entries Kept in
 LQ                64      flops
 SQ                48      flops
 CSB               16      flops, line address, 64 data bytes, 64-bit byte
-                          mask and an age matrix row per entry
+                          mask, an age matrix row, a ready flag and two
+                          hold-back counters per entry
 LFST              64      flops, a valid bit and an SQ pointer per entry
 SSIT              2,048   four one-port RAM copies of 6-bit set IDs, valid
                           bits in 2,048 flops
@@ -347,11 +362,19 @@ would not tell the responses apart.
 ---------------
 
 An SQ entry that leaves the SQ, and a CSB entry that is freed, keeps its
-contents and is not allocated again for two cycles. A load that matched the
+contents and is not allocated again for at least two cycles. A load that matched the
 entry in search stage 1 therefore still reads the same store in L2 and L3.
 The SQ counts a departed entry as free from the next cycle, and the
-registered dispatch ready adds the second cycle. The CSB keeps each freed
-entry out of its free vector for two cycles.
+registered dispatch ready adds the second cycle.
+
+The CSB keeps each freed entry out of its free vector for four cycles, and a
+store can allocate it in the fifth cycle after its done response at the
+earliest. A load whose L1 is in the done cycle *t* can park with
+``WAIT_CSB`` on the entry at the end of L4 (cycle *t* + 3). Its first wake
+check is made in *t* + 4 and its bit of ``load_wait_i`` is still high in
+*t* + 5, one cycle after the wake. Both must see the old entry gone. A wake
+check that found a new entry of the same index would make the load wait on
+it, and a wait bit seen by a new entry would end its hold-back early.
 
 4.6 SSIT RAM
 ------------
@@ -362,8 +385,9 @@ Each of the four SSIT copies is a ``hw_ram_1rw`` of ``SSIT_DEPTH`` words of
 that define the wrapper holds a behavioral model, and it stops elaboration
 when the array would exceed 4,096 bits without a macro. A copy is read in D0
 and its data is used in D1 only, because the macro's output is not held
-after an idle cycle. A training write writes all four copies in the same
-cycle. The valid bits are flops so that a clear takes one cycle, and RAM
+after an idle cycle. A training read uses two copies that the dispatch group
+leaves idle (Section 6.4), and a training write writes all four copies in the
+same cycle. The valid bits are flops so that a clear takes one cycle, and RAM
 contents are never used without them.
 
 5. Disambiguation and forwarding
@@ -507,24 +531,29 @@ while the named entry is still an older, valid, unresolved store.
 ------------
 
 A violation trains the SSIT entries of the load's PC and the store's PC. When
-both store pipes find the chosen load, the younger store trains. The
-training runs in the cycles below.
+both store pipes find the chosen load, the younger store trains. The request
+is registered and then runs in the steps below.
 
-#. Read. The entries of the load and the store are read from SSIT copies 0
-   and 1.
-#. Decide and first write. If neither has a set, the load's entry gets a new
-   set number. If one has a set, the other joins it. If both have sets, the
-   entry with the larger number takes the smaller one. Nothing is written
-   when both already share a set.
+#. Read. The entries of the load and the store are read from the first two
+   SSIT copies that the dispatch group of that cycle does not read. The
+   predictor raises its hold in the same cycle. If fewer than two copies are
+   idle, the read is made again in the next cycle, in which the hold keeps
+   every copy idle.
+#. Decide and first write, in the cycle after the read. If neither entry has
+   a set, the load's entry gets a new set number. If one has a set, the other
+   joins it. If both have sets, the entry with the larger number takes the
+   smaller one. Nothing is written when both already share a set.
 #. Second write, only for a new set, in which the store's entry gets the same
-   number.
+   number. The predictor raises its hold again in the decide cycle.
 
-Each write cycle writes all four copies. The predictor raises its hold in the
-cycle before the read and before each write, so the registered dispatch ready
-is low and no slot uses the RAM or the D1 logic in those cycles. New set
-numbers come from a counter that wraps at ``LFST_DEPTH``. One training request
-waits while another runs, and a request that arrives while one is waiting is
-dropped.
+Each write cycle writes all four copies, and the registered dispatch ready is
+low in every write cycle, so no slot reads the RAM then. The D1 stage of a
+group dispatched in the read cycle runs in the decide cycle on copies of its
+own. Dispatch is therefore held for one cycle per write, that is one cycle
+when a set is joined or merged and two for a new set, plus one cycle when the
+read found fewer than two idle copies. New set numbers come from a counter
+that wraps at ``LFST_DEPTH``. One training request waits while another runs,
+and a request that arrives while one is waiting is dropped.
 
 6.5 Clearing
 ------------
@@ -532,6 +561,26 @@ dropped.
 Every ``CTRL`` clear period (zero disables it) all SSIT valid bits and every
 LFST entry are cleared in one cycle. Stores that write the LFST in that cycle
 still enter it.
+
+6.6 False waits
+---------------
+
+The forwarding unit keeps one bit per LQ index. The bit is set when a pass of
+that index parks with ``WAIT_DEP`` in L3, and it is read and cleared when the
+next pass of the index reaches L2. That pass is the replay after the wait, or
+the first pass of a new load in the index when the waiting load was killed,
+which the pipe tells apart by its ``dep_waited`` flag.
+
+On the replay the predicted store is compared with the load as in the search
+of Section 5.2, on the page offset and byte mask in L1 and on the physical
+page in L2, but without the age and valid qualifiers. A store that has left
+the SQ keeps its address in its entry until the entry is allocated again, so
+the compare holds for it as well. The result is registered to L4, and the
+false-wait event is raised there for a live pass with ``dep_waited`` when the
+store did not overlap. The count is exact unless the store's entry has been
+allocated to a later store before the replay reaches L2, which needs a replay
+delayed beyond the reuse delay of Section 4.5. Such a wait is not counted
+while the later store is still in the entry.
 
 7. Violations and recovery
 ==========================
@@ -549,12 +598,13 @@ they sampled the SQ before the store's address was visible and are not yet
 recorded. Entries that retire or are killed in the same cycle are not
 candidates.
 
-A load that will search the SQ again is left out, because its next search
-finds the store. These are the loads in L2 for which the forwarding unit has
-already decided on a wait (``WAIT_DEP``, ``WAIT_ADDR`` or an older split
-store), and the loads in L3 or L4 whose outcome is a park for a replay. An L3
-outcome is reported early for this (``l3_park_o``) without the L1D response,
-so a load that the L1D will refuse stays a candidate until L4.
+Only a load that may have taken data can violate. An LR or a split load runs
+only at the ROB head, after every older store has committed, so neither is a
+candidate. A load that will search the SQ again is left out, because its next
+search finds the store. These are the loads in L2 for which the forwarding
+unit has already decided on a wait (``WAIT_DEP``, ``WAIT_ADDR`` or an older
+split store), and the loads in L4 whose outcome is anything but done or
+``WAIT_MISS``.
 
 The search-finished flag is set at the end of L2 for a translated load. It is
 cleared only when the load will pass through a pipe again, which is when it
@@ -566,12 +616,34 @@ are therefore all covered.
 7.2 Oldest violator
 -------------------
 
-The matches of both store pipes and the invalidation squashes of Section 9.2
-form one candidate vector, from which the oldest entry is picked in the S2
-cycle. Its ROB id and both SSIT indices are registered and shown as the replay
-request in S3, two cycles after the store address is written. A store's
-completion is shown no earlier than S5, from a registered pick made after its
-S3 mark, so the ROB cannot retire the violating load first.
+The outcome of a load in L2 or L3 is not known in S2, so the matches are
+split into the five candidates of the table below. Each is registered at the
+end of S2 with its ROB id, both SSIT indices and its age order against the
+others, and is dropped in S3 on the condition given.
+
+================ ============================ ============================
+Candidate        Source in S2                 Dropped in S3 when
+================ ============================ ============================
+LQ               oldest matching entry not in never
+                 L3, or invalidation squash
+                 of Section 9.2
+L2 of pipe *p*   the load in L2 of the pipe   its L3 pass takes no data
+                                              (``l3_park_o``)
+L3 of pipe *p*   the LQ entry in L3 of the    its L4 outcome is neither
+                 pipe                         done nor ``WAIT_MISS``
+================ ============================ ============================
+
+An L3 pass takes no data when it parks for a replay or for the ROB head,
+including a request that the L1D refuses and a hit or miss dropped by an
+invalidation. A candidate whose ROB id is killed by the flush of the S3 cycle
+is dropped as well. The oldest remaining candidate is shown as the replay
+request in S3, two cycles after the store address is written, so a parking
+load that was the oldest match no longer hides the next-oldest violator.
+When both store pipes match the chosen load, the younger store trains the
+predictor. The request depends on the L1D response and the flush of the S3
+cycle and is therefore not driven from a flop. A store's completion is shown
+no earlier than S5, from a registered pick made after its S3 mark, so the ROB
+cannot retire the violating load first.
 
 7.3 Flush and walk-back
 -----------------------
@@ -663,12 +735,70 @@ built.
 9.1 CSB merge and drain
 -----------------------
 
-In the RVWMO build a store merges into the open entry of its line, of which
-there is at most one, and the second store of a cycle can merge into another
-line's entry. In the RVTSO build only the youngest entry is open, and a store
-merges into it only when the line matches. Both builds send the oldest
-unsent entry, which meets the strict first-in, first-out order of the RVTSO
-build and is one of the orders that the RVWMO build allows.
+The merge rules of both builds, and the terms unsent and sent, are those of
+the *Interface Specification*, section "Store visibility". The send
+candidate is chosen by the rule in the table below.
+
+===================== ================================ =======================
+Rule                  RVWMO build                      RVTSO build
+===================== ================================ =======================
+Send candidate        the oldest ready entry, passing  the oldest unsent
+                      older entries that are still     entry, once it is
+                      held back                        ready
+===================== ================================ =======================
+
+In the RVWMO build a store to a line whose entry is sent allocates a new
+entry, so the entries of one line are selected in allocation order. The
+write output stage keeps that order, and the L1D returns the done responses
+of one line in acceptance order, so the entries of a line are also freed in
+allocation order. Entries of different lines are freed in any order.
+
+Each entry has a ready flag that is cleared at allocation. It is set at the
+end of any cycle in which one of the conditions in the table below holds,
+and it stays set until the entry is freed. A ready entry still takes stores
+until it is selected.
+
+============================================ ======= ==========================
+Condition                                    Build   Entry ready from
+============================================ ======= ==========================
+Byte mask full                               both    second cycle after the
+                                                     store that fills it
+No store taken for four cycles               both    cycle *W* + 5
+A younger entry allocated                    RVTSO   cycle after that
+                                                     allocation
+Age count at 63 (cycle *A* + 63)             both    cycle *A* + 64
+Fewer than two entries free                  both    cycle after a cycle with
+                                                     fewer than two free
+A load waits on the entry (``load_wait_i``)  both    cycle after the bit is
+                                                     seen high
+Drain request (``drain_req_i``)              both    cycle after the request
+                                                     is seen high
+============================================ ======= ==========================
+
+In the table *A* is the cycle in which the entry was allocated and *W* is the
+cycle of its last store, counting the allocation as a store. The age count
+is 1 in cycle *A* + 1, rises by one a cycle and stops at 63. The free count
+excludes entries within their reuse delay (Section 4.5). The load wait and
+drain request inputs are registered in the LQ and the ordering unit, so each
+adds one more cycle from the event that raises it. In the RVTSO build an
+entry is ready from the cycle after the next allocation, so only the
+youngest entry is held back for longer.
+
+The acceptance bound of the *Interface Specification*, section "L1D writes",
+follows from the age condition, which holds in cycle *A* + 63. In cycle
+*A* + 64 the entry is ready, and so is every older entry, of which there are
+at most 15. If the write channel does not stall from cycle *A* on, the spill
+register is empty from cycle *A* + 1, and a ready entry is selected in every
+cycle. The older entries and then this one are therefore selected by cycle
+*A* + 79, and its write is accepted in cycle *A* + 80.
+
+Each cycle in which the write channel stalls or the L1D is offline costs one
+selection slot and moves the bound by one cycle. An index selected in a stall
+cycle waits in the spill register and is loaded in the first cycle after the
+stall, while selection pauses for that cycle. The next selection is loaded in
+the cycle after, so no further bubble follows. The assertion
+``a_visibility`` counts these cycles per entry from its allocation until its
+write is accepted.
 
 9.2 Invalidations and evictions
 -------------------------------
@@ -689,10 +819,11 @@ candidate at once, and the oldest candidate is reported (Section 7.2). The
 RVWMO build marks it. When an older load then reaches L2 with a translated
 address, or writes a result on the late port (miss data or an LR result),
 every younger marked load whose bytes it overlaps becomes a squash candidate.
-That compare uses only the page offset, so a false match can squash a marked
-load without need, which is safe. Only loads are candidates, so an LR, SC or
-AMO that the L1D has performed is never squashed. A matching LR reservation is
-cleared in both builds (Section 9.5).
+That compare uses the physical doubleword address and the byte mask, in the
+same cycle and of the same width as the store violation search, so a load of
+another page never squashes a marked load. Only loads are candidates, so an
+LR, SC or AMO that the L1D has performed is never squashed. A matching LR
+reservation is cleared in both builds (Section 9.5).
 
 9.3 Barriers
 ------------
@@ -700,10 +831,13 @@ cleared in both builds (Section 9.5).
 Each LQ entry records at allocation whether it is a barrier. A barrier is a
 FENCE whose successor set contains R, a FENCE.TSO, a FENCE.I, and an LR, SC or
 AMO with ``aq``. In the RVTSO build every LR, SC and AMO is a barrier. The LQ
-registers its oldest barrier that is not done, and a load that is younger
-than it in L1 has its L1D request killed, raises no wakeup and parks with
-``WAIT_BARRIER``. A barrier is done when the ordering unit finishes it, which
-for an SC is at its result whether it succeeded or failed.
+registers its oldest barrier that is not done. A load that is younger than it
+in L0 sends no L1D request, so it takes no L1D cycle and no MSHR, raises no
+wakeup and parks with ``WAIT_BARRIER``. Every barrier older than a load is
+allocated with or before it and is shown by the register from the second cycle
+after allocation, which is no later than the load's first L0, so the compare
+in L0 misses no barrier. A barrier is done when the ordering unit finishes it,
+which for an SC is at its result whether it succeeded or failed.
 
 9.4 Operations at the ROB head
 ------------------------------
@@ -762,7 +896,7 @@ split accesses as two halves is not built (Section 12). A misaligned LR raises
 10. Flow control and reset
 ==========================
 
-Back-pressure runs from the L1D write channel to the CSB output register, then
+Back-pressure runs from the L1D write channel to the CSB output stage, then
 to the SQ drain, then to the dispatch ready. Loads never block stores. Every
 wait has a wake event that does not depend on a younger operation, and the
 operation at the ROB head always makes progress, except a split access while
@@ -775,7 +909,9 @@ that is low in reset and goes high in the cycle after ``l1d_idle_i`` is first
 seen high. Until then no load request, write, prefetch or atomic is sent, and
 every miss data transfer and write done response is dropped. A load that
 reaches L3 while the L1D is offline parks with ``WAIT_MSHR`` and is replayed
-when the flop sets.
+when the flop sets. The CSB drops its entries at reset, so committed stores
+not yet written are lost. It accepts stores from the first cycle after reset
+and holds them until the L1D is online.
 
 11. Budgets
 ===========
@@ -798,6 +934,10 @@ Throughput                 2 loads, 2 store addresses, 2 store data,
                            4 dispatches, 2 store commits and 1 line write a
                            cycle, each sustained with no bubble
 Violation report           2 cycles after the store address is written
+CSB send select            oldest ready entry through the age matrix, from
+                           flops, in one cycle and not behind the write
+                           channel's ready
+Sequential store stream    one line write per full line with a ready L1D
 Size                       about 33,000 flops and 200,000 cells, above the
                            40,000 cells that layout takes whole
 ========================== ==================================================

@@ -39,14 +39,14 @@ module hw_lsu_lq
     input  ld_l4_t      [LD_PIPES-1:0] l4_i,
 
     // Wake sources
-    input sq_ptr_t                  sq_head_i,
-    input sq_view_t [ SQ_DEPTH-1:0] sq_view_i,
+    input  sq_ptr_t                  sq_head_i,
+    input  sq_view_t [ SQ_DEPTH-1:0] sq_view_i,
     input  logic     [CSB_DEPTH-1:0] csb_valid_i,
     output logic     [CSB_DEPTH-1:0] csb_wait_o,
-    input logic                     st_addr_pulse_i,
-    input logic                     dtlb_refill_i,
-    input logic                     mshr_free_i,
-    input logic                     l1d_online_i,
+    input  logic                     st_addr_pulse_i,
+    input  logic                     dtlb_refill_i,
+    input  logic                     mshr_free_i,
+    input  logic                     l1d_online_i,
 
     // Searches
     input st_search_t [ST_PIPES-1:0] st_search_i,
@@ -75,15 +75,6 @@ module hw_lsu_lq
   function automatic lq_ptr_t entry_ptr(lq_idx_t idx, lq_ptr_t head);
     entry_ptr.idx  = idx;
     entry_ptr.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
-  endfunction
-
-  function automatic lq_idx_t encode(entry_vec_t onehot);
-    encode = '0;
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        encode = encode | lq_idx_t'(i);
-      end
-    end
   endfunction
 
   // ===========================================================================
@@ -144,6 +135,8 @@ module hw_lsu_lq
   logic                           walkback_q;
   logic       [         0:0]      walkback_any;
   entry_vec_t [         0:0]      walkback_oldest;
+  lq_ptr_t    [         0:0]      walkback_ptr;
+  logic                           unused_oldest;
   rob_id_t                        flush_age;
 
   always_comb begin
@@ -194,17 +187,21 @@ module hw_lsu_lq
       .Depth(LQ_DEPTH),
       .Picks(1)
   ) u_walkback_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (killed_q),
-      .start_i (head_q.idx),
-      .valid_o (walkback_any),
-      .onehot_o(walkback_oldest)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (killed_q),
+      .start_i     (head_q.idx),
+      .start_wrap_i(head_q.wrap),
+      .valid_o     (walkback_any),
+      .onehot_o    (walkback_oldest),
+      .ptr_o       (walkback_ptr)
   );
+
+  assign unused_oldest = ^walkback_oldest;
 
   always_comb begin
     if (walkback_q && walkback_any[0]) begin
-      tail_d = entry_ptr(encode(walkback_oldest[0]), head_q);
+      tail_d = walkback_ptr[0];
     end else begin
       tail_d = lq_ptr_add(tail_q, 32'(alloc_cnt));
     end
@@ -331,15 +328,11 @@ module hw_lsu_lq
     end
   end
 
-  // Passes in L3 and L4 that park for a replay and search the SQ again
+  // Passes in L4 that took no data
   always_comb begin
     park = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (l3_park_i[p].valid) begin
-        park[l3_park_i[p].lq_ptr.idx] = 1'b1;
-      end
-      if (l4_i[p].valid && !l4_i[p].done && !l4_i[p].exc
-          && !(l4_i[p].wait_reason inside {WAIT_MISS, WAIT_HEAD})) begin
+      if (l4_i[p].valid && !l4_i[p].done && (l4_i[p].wait_reason != WAIT_MISS)) begin
         park[l4_i[p].lq_ptr.idx] = 1'b1;
       end
     end
@@ -358,34 +351,40 @@ module hw_lsu_lq
   hw_lsu_lq_search #(
       .MemModel(MemModel)
   ) u_search (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .head_i     (head_q),
-      .age_i      (age),
-      .valid_i    (valid_q),
-      .searched_i (searched_q),
-      .load_i     (load_vec),
-      .done_i     (done_q | done_now),
-      .mark_i     (mark_q),
-      .leave_i    (kill | retire),
-      .rob_head_i (rob_head),
-      .dw_i       (entry_dw),
-      .mask_i     (mask_q),
-      .fwd_valid_i(fwd_valid_q),
-      .fwd_sq_i   (fwd_sq_q),
-      .rob_id_i   (rob_id_q),
-      .ssit_idx_i (ssit_idx_q),
-      .sq_head_i  (sq_head_i),
-      .st_search_i(st_search_i),
-      .l2_i       (l2_i),
-      .l2_wait_i  (l2_wait_i),
-      .park_i     (park),
-      .late_i     (late_load),
-      .late_idx_i (late_idx),
-      .inv_valid_i(inv_valid_i),
-      .inv_line_i (inv_line_i),
-      .inval_hit_o(inval_hit),
-      .squash_o   (squash_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .head_i        (head_q),
+      .age_i         (age),
+      .valid_i       (valid_q),
+      .searched_i    (searched_q),
+      .load_i        (load_vec),
+      .split_i       (split_q),
+      .done_i        (done_q | done_now),
+      .mark_i        (mark_q),
+      .leave_i       (kill | retire),
+      .rob_head_i    (rob_head),
+      .dw_i          (entry_dw),
+      .mask_i        (mask_q),
+      .fwd_valid_i   (fwd_valid_q),
+      .fwd_sq_i      (fwd_sq_q),
+      .rob_id_i      (rob_id_q),
+      .ssit_idx_i    (ssit_idx_q),
+      .rob_head_id_i (rob_head_id_i),
+      .flush_valid_i (flush_valid_i),
+      .flush_rob_id_i(flush_rob_id_i),
+      .sq_head_i     (sq_head_i),
+      .st_search_i   (st_search_i),
+      .l2_i          (l2_i),
+      .l2_wait_i     (l2_wait_i),
+      .park_i        (park),
+      .l3_park_i     (l3_park_i),
+      .l4_i          (l4_i),
+      .late_i        (late_load),
+      .late_idx_i    (late_idx),
+      .inv_valid_i   (inv_valid_i),
+      .inv_line_i    (inv_line_i),
+      .inval_hit_o   (inval_hit),
+      .squash_o      (squash_o)
   );
 
   // ===========================================================================

@@ -20,12 +20,27 @@ module hw_lsu_fwd_pipe
     input sq_view_t    [SQ_DEPTH-1:0] sq_view_i,
     input csb_result_t                csb_result_i,
 
+    // Dependence-wait record of the load in L2
+    input logic parked_i,
+
     // L2 wait decision and L3 outcome
     output logic        l2_wait_o,
-    output fwd_result_t result_o
+    output fwd_result_t result_o,
+
+    // Dependence-wait park in L3 and false wait in L4
+    output logic    dep_park_o,
+    output lq_idx_t dep_park_idx_o,
+    output logic    false_wait_o
 );
 
   typedef logic [SQ_DEPTH-1:0] entry_vec_t;
+
+  // Entry numbers, read through a one-hot mux to encode a select
+  sq_idx_t [SQ_DEPTH-1:0] entry_idx;
+
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_entry_idx
+    assign entry_idx[i] = SQ_IDX_W'(i);
+  end
 
   // ===========================================================================
   // Helpers
@@ -39,15 +54,6 @@ module hw_lsu_fwd_pipe
       seen = seen | (seen >> step);
     end
     highest = vec & ~(seen >> 1);
-  endfunction
-
-  function automatic sq_idx_t encode(entry_vec_t onehot);
-    encode = '0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        encode = encode | SQ_IDX_W'(i);
-      end
-    end
   endfunction
 
   // Byte, halfword, word or doubleword at its natural alignment
@@ -65,6 +71,7 @@ module hw_lsu_fwd_pipe
   entry_vec_t from_head;
   entry_vec_t below_tail;
   entry_vec_t older;
+  entry_vec_t offset_match;
   entry_vec_t offset_hit;
   entry_vec_t unknown;
   entry_vec_t split;
@@ -88,9 +95,9 @@ module hw_lsu_fwd_pipe
     end
 
     for (int i = 0; i < SQ_DEPTH; i++) begin
+      offset_match[i] = (sq_view_i[i].dw_idx == req_i.dw_idx) && |(sq_view_i[i].mask & req_i.mask);
       offset_hit[i] = sq_view_i[i].valid && sq_view_i[i].addr_valid && !sq_view_i[i].split
-                      && (sq_view_i[i].dw_idx == req_i.dw_idx)
-                      && |(sq_view_i[i].mask & req_i.mask) && older[i];
+                      && offset_match[i] && older[i];
       unknown[i] = sq_view_i[i].valid && !sq_view_i[i].addr_valid && older[i];
       split[i] = sq_view_i[i].valid && sq_view_i[i].split && older[i];
     end
@@ -100,10 +107,18 @@ module hw_lsu_fwd_pipe
   assign split_low = split & below_tail;
   assign split_use_low = |split_low;
   assign split_sel = split_use_low ? highest(split_low) : highest(split);
-  assign split_ptr = '{
-          wrap: split_use_low ? req_i.sq_tail.wrap : !req_i.sq_tail.wrap,
-          idx: encode(split_sel)
-      };
+  assign split_ptr.wrap = split_use_low ? req_i.sq_tail.wrap : !req_i.sq_tail.wrap;
+
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  (SQ_IDX_W)
+  ) u_split_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (entry_idx),
+      .select_i(split_sel),
+      .data_o  (split_ptr.idx)
+  );
 
   // ===========================================================================
   // L2 registers
@@ -118,31 +133,34 @@ module hw_lsu_fwd_pipe
   sq_ptr_t    sq_tail_q;
   logic       dep_valid_q;
   sq_ptr_t    dep_sq_q;
+  logic       dep_offset_q;
   byte_mask_t mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      l2_valid_q  <= 1'b0;
-      hit_low_q   <= '0;
-      hit_high_q  <= '0;
-      unknown_q   <= 1'b0;
-      split_q     <= 1'b0;
-      split_ptr_q <= '0;
-      sq_tail_q   <= '0;
-      dep_valid_q <= 1'b0;
-      dep_sq_q    <= '0;
-      mask_q      <= '0;
+      l2_valid_q   <= 1'b0;
+      hit_low_q    <= '0;
+      hit_high_q   <= '0;
+      unknown_q    <= 1'b0;
+      split_q      <= 1'b0;
+      split_ptr_q  <= '0;
+      sq_tail_q    <= '0;
+      dep_valid_q  <= 1'b0;
+      dep_sq_q     <= '0;
+      dep_offset_q <= 1'b0;
+      mask_q       <= '0;
     end else begin
-      l2_valid_q  <= req_i.valid;
-      hit_low_q   <= offset_hit & below_tail;
-      hit_high_q  <= offset_hit & ~below_tail;
-      unknown_q   <= |unknown;
-      split_q     <= |split;
-      split_ptr_q <= split_ptr;
-      sq_tail_q   <= req_i.sq_tail;
-      dep_valid_q <= req_i.dep_valid;
-      dep_sq_q    <= req_i.dep_sq;
-      mask_q      <= req_i.mask;
+      l2_valid_q   <= req_i.valid;
+      hit_low_q    <= offset_hit & below_tail;
+      hit_high_q   <= offset_hit & ~below_tail;
+      unknown_q    <= |unknown;
+      split_q      <= |split;
+      split_ptr_q  <= split_ptr;
+      sq_tail_q    <= req_i.sq_tail;
+      dep_valid_q  <= req_i.dep_valid;
+      dep_sq_q     <= req_i.dep_sq;
+      dep_offset_q <= offset_match[req_i.dep_sq.idx];
+      mask_q       <= req_i.mask;
     end
   end
 
@@ -160,13 +178,11 @@ module hw_lsu_fwd_pipe
   logic       [SQ_IDX_W:0] dep_age;
   logic       [SQ_IDX_W:0] tail_age;
   logic                    dep_wait;
+  logic                    dep_held;
+  logic                    dep_false;
   logic                    addr_wait;
 
   assign l2_search = l2_valid_q && l2_i.valid && l2_i.translated;
-
-  // The load pointer is the LQ's own
-  logic unused_lq_ptr;
-  assign unused_lq_ptr = ^l2_i.lq_ptr;
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
@@ -185,6 +201,11 @@ module hw_lsu_fwd_pipe
   assign tail_age = sq_age(sq_tail_q, sq_head_i);
   assign dep_wait  = dep_valid_q && sq_view_i[dep_sq_q.idx].valid
                      && !sq_view_i[dep_sq_q.idx].set_resolved && (dep_age < tail_age);
+
+  // A store that has left keeps its address in the entry until the entry is allocated again
+  assign dep_held = !sq_view_i[dep_sq_q.idx].valid || (dep_age < tail_age);
+  assign dep_false = dep_held && sq_view_i[dep_sq_q.idx].addr_valid
+                     && !(dep_offset_q && page_hit[dep_sq_q.idx]);
 
   assign addr_wait = (mode_i == PRED_CONSERVATIVE) && unknown_q;
 
@@ -206,6 +227,9 @@ module hw_lsu_fwd_pipe
   logic       sel_wrap_q;
   logic       aligned_q;
   byte_mask_t mask_l3_q;
+  lq_idx_t    lq_idx_l3_q;
+  logic       false_l3_q;
+  logic       false_l4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,6 +244,9 @@ module hw_lsu_fwd_pipe
       sel_wrap_q     <= 1'b0;
       aligned_q      <= 1'b0;
       mask_l3_q      <= '0;
+      lq_idx_l3_q    <= '0;
+      false_l3_q     <= 1'b0;
+      false_l4_q     <= 1'b0;
     end else begin
       l3_valid_q     <= l2_search;
       dep_wait_q     <= l2_search && dep_wait;
@@ -232,6 +259,9 @@ module hw_lsu_fwd_pipe
       sel_wrap_q     <= use_low ? sq_tail_q.wrap : !sq_tail_q.wrap;
       aligned_q      <= naturally_aligned(mask_q);
       mask_l3_q      <= mask_q;
+      lq_idx_l3_q    <= l2_i.lq_ptr.idx;
+      false_l3_q     <= l2_search && parked_i && dep_valid_q && !dep_wait && dep_false;
+      false_l4_q     <= false_l3_q;
     end
   end
 
@@ -239,26 +269,50 @@ module hw_lsu_fwd_pipe
   // L3: data read and decision
   // ===========================================================================
 
-  // The selected entry may have left the queue since L1. Its contents stay for two cycles.
-  xdata_t     sel_data;
-  byte_mask_t sel_mask;
-  logic       sel_data_valid;
-  sq_ptr_t    sel_ptr;
-  logic       contained;
+  typedef struct packed {
+    logic       data_valid;
+    byte_mask_t mask;
+    xdata_t     data;
+  } fwd_source_t;
 
-  always_comb begin
-    sel_data       = '0;
-    sel_mask       = '0;
-    sel_data_valid = 1'b0;
-    for (int i = 0; i < SQ_DEPTH; i++) begin
-      sel_data       = sel_data | ({XLEN{sel_q[i]}} & sq_view_i[i].data);
-      sel_mask       = sel_mask | ({8{sel_q[i]}} & sq_view_i[i].mask);
-      sel_data_valid = sel_data_valid | (sel_q[i] && sq_view_i[i].data_valid);
-    end
+  // The selected entry may have left the queue since L1. Its contents stay for two cycles.
+  fwd_source_t [SQ_DEPTH-1:0] source;
+  fwd_source_t                sel_source;
+  sq_ptr_t                    sel_ptr;
+  logic                       contained;
+
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_source
+    assign source[i] = '{
+            data_valid: sq_view_i[i].data_valid,
+            mask: sq_view_i[i].mask,
+            data: sq_view_i[i].data
+        };
   end
 
-  assign sel_ptr   = '{wrap: sel_wrap_q, idx: encode(sel_q)};
-  assign contained = aligned_q && ((mask_l3_q & ~sel_mask) == '0);
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  ($bits(fwd_source_t))
+  ) u_sel_source (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (source),
+      .select_i(sel_q),
+      .data_o  (sel_source)
+  );
+
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  (SQ_IDX_W)
+  ) u_sel_idx (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (entry_idx),
+      .select_i(sel_q),
+      .data_o  (sel_ptr.idx)
+  );
+
+  assign sel_ptr.wrap = sel_wrap_q;
+  assign contained    = aligned_q && ((mask_l3_q & ~sel_source.mask) == '0);
 
   always_comb begin
     result_o             = '0;
@@ -279,9 +333,9 @@ module hw_lsu_fwd_pipe
     end else if (sq_hit_q) begin
       result_o.sq_ptr  = sel_ptr;
       result_o.from_sq = 1'b1;
-      if (contained && sel_data_valid) begin
+      if (contained && sel_source.data_valid) begin
         result_o.kind = FWD_DATA;
-        result_o.data = sel_data;
+        result_o.data = sel_source.data;
       end else begin
         result_o.kind        = FWD_WAIT;
         result_o.wait_reason = contained ? WAIT_DATA : WAIT_SQ;
@@ -297,6 +351,10 @@ module hw_lsu_fwd_pipe
       end
     end
   end
+
+  assign dep_park_o     = dep_wait_q;
+  assign dep_park_idx_o = lq_idx_l3_q;
+  assign false_wait_o   = false_l4_q;
 
   // ===========================================================================
   // Assertions

@@ -501,14 +501,17 @@ class tb_lq_env;
     logic     wake_now;
     int       p;
     int       s;
-    for (int k = 0; k < cands.size(); k++) begin
-      if (d_flush && rob_killed(cands[k].rob_id, d_flush_id, d_rob_head)) cands[k].must = 1'b0;
+    for (int k = cands.size() - 1; k >= 0; k--) begin
+      if (d_flush && rob_killed(cands[k].rob_id, d_flush_id, d_rob_head)) begin
+        cands.delete(k);
+        continue;
+      end
       p = cands[k].src_pipe;
       s = cands[k].src_stage + 1;
-      if (p < 0 || s > 4 || !cands[k].must) continue;
+      if (p < 0 || s > 4 || !cands[k].from_store || cands[k].from_inv) continue;
       if (!pipe[p][s].valid || pipe[p][s].ptr != cands[k].ptr) continue;
       outcome(pipe[p][s], done, reason, wake_now);
-      if (!done && reason != WAIT_MISS) cands[k].must = 1'b0;
+      if (!done && reason != WAIT_MISS) cands.delete(k);
     end
   endfunction
 
@@ -1236,10 +1239,7 @@ class tb_lq_env;
       plan.wait_csb  = csb_idx_t'(rng.range(0, CSB_DEPTH - 1));
       plan.l2_report = plan.reason == WAIT_DEP || plan.reason == WAIT_ADDR
                        || (plan.reason == WAIT_SQ && rng.chance(50));
-      plan.l3_report = 1'b1;
     end
-    if (plan.kind == PLAN_HIT || plan.kind == PLAN_MISS || plan.kind == PLAN_REFUSE)
-      plan.l3_report = rng.chance(knobs.blocked_early);
     plan.also_miss = rng.chance(knobs.also_miss);
     return plan;
   endfunction
@@ -1400,8 +1400,7 @@ class tb_lq_env;
       vif.l3_park[p] = '0;
       if (pass_live(p, 3)) begin
         outcome(pipe[p][3], done, reason, wake_now);
-        if (!done && reason != WAIT_MISS && reason != WAIT_HEAD && reason != WAIT_NONE
-            && (reason != WAIT_MSHR || pipe[p][3].plan.l3_report && pipe[p][3].blocked)) begin
+        if (!done && reason != WAIT_MISS) begin
           vif.l3_park[p].valid  = 1'b1;
           vif.l3_park[p].lq_ptr = pipe[p][3].ptr;
         end
@@ -1574,31 +1573,24 @@ class tb_lq_env;
         st_search_t srch = d_search[s];
         if (!srch.valid || lq_age(ent[i].ptr, m_head) < lq_age(srch.lq_tail, m_head)) continue;
         if (entry_dw(i) != srch.dw_addr || (ent[i].mask & srch.mask) == '0) continue;
-        // A load that parks after L2 or waits for the ROB head is a
-        // candidate under the rule of the current RTL and is dropped under
-        // the rule that replaces it, so either outcome is accepted for it.
-        // LRs never take data from the search.
-        must = ent[i].slot.op == OP_LOAD;
+        // LRs never take data from the search. A pass in L2 or L3 that takes
+        // no data is dropped when the request is settled in the next cycle.
+        if (ent[i].slot.op != OP_LOAD) continue;
+        must = 1'b1;
         if (stage == 2) begin
-          if (pipe[p][2].translated && !vif.l2_wait[p]) begin
-            outcome(pipe[p][2], done, reason, wake_now);
-            add_cand(i, must && (done || reason == WAIT_MISS), 1'b1, 1'b0, srch.sq_ptr,
-                     srch.ssit_idx, p, 2);
-          end
+          if (pipe[p][2].translated && !vif.l2_wait[p])
+            add_cand(i, 1'b1, 1'b1, 1'b0, srch.sq_ptr, srch.ssit_idx, p, 2);
           continue;
         end
         if (!ent[i].search_finished) continue;
         if (stage == 3) begin
           if (vif.l3_park[p].valid) continue;
-          outcome(pipe[p][3], done, reason, wake_now);
-          if (!done && reason != WAIT_MISS) must = 1'b0;
           if (pipe[p][3].plan.kind == PLAN_FWD_SQ && sq_holds(pipe[p][3].plan.fwd_sq)
               && sqa(pipe[p][3].plan.fwd_sq) >= sqa(srch.sq_ptr)) must = 1'b0;
         end
         if (stage == 4) begin
           outcome(pipe[p][4], done, reason, wake_now);
-          if (!done && reason != WAIT_MISS && reason != WAIT_HEAD) continue;
-          if (!done && reason == WAIT_HEAD) must = 1'b0;
+          if (!done && reason != WAIT_MISS) continue;
           if (done && pipe[p][4].plan.kind == PLAN_FWD_SQ && sq_holds(pipe[p][4].plan.fwd_sq)
               && sqa(pipe[p][4].plan.fwd_sq) >= sqa(srch.sq_ptr)) must = 1'b0;
         end
@@ -1626,10 +1618,8 @@ class tb_lq_env;
           if (ent[i].vaddr[11:3] != pipe[q][2].offset[11:3] || (ent[i].mask & pipe[q][2].mask) == '0)
             continue;
 
-          // A load of another page matches the page-offset compare of the
-          // current RTL and misses the physical compare that replaces it
-          add_cand(i, pipe[q][2].op == OP_LOAD && entry_dw(i) == {pipe[q][2].ppn, pipe[q][2].offset[11:3]},
-                   1'b0, 1'b1, '0, '0);
+          if (entry_dw(i) != {pipe[q][2].ppn, pipe[q][2].offset[11:3]}) continue;
+          add_cand(i, pipe[q][2].op == OP_LOAD, 1'b0, 1'b1, '0, '0);
         end
       end
     end
@@ -1646,10 +1636,9 @@ class tb_lq_env;
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (!live(i) || !ent[i].marked || d_killed[i]) continue;
       if (lq_age(ent[i].ptr, m_head) <= lq_age(ent[writer].ptr, m_head)) continue;
-      if (ent[i].vaddr[11:3] != ent[writer].vaddr[11:3] || (ent[i].mask & ent[writer].mask) == '0)
-        continue;
-      add_cand(i, 1'b0, 1'b0, 1'b1, '0, '0);
+      if ((ent[i].mask & ent[writer].mask) == '0) continue;
       if (entry_dw(i) != entry_dw(writer)) continue;
+      add_cand(i, 1'b0, 1'b0, 1'b1, '0, '0);
       obligs.push_back('{ptr: ent[i].ptr, rob_id: ent[i].slot.rob_id, deadline: deadline,
                          fresh_mark: mark_cycle[i] >= deadline - 2});
     end

@@ -142,7 +142,6 @@ class tb_lq_tests;
     result.wait_sq  = store;
     result.fwd_sq   = store;
     result.wait_csb = csb_idx_t'(csb);
-    result.l3_report = kind == PLAN_WAIT;
     result.l2_report = kind == PLAN_WAIT && (reason == WAIT_DEP || reason == WAIT_ADDR);
     return result;
   endfunction

@@ -37,7 +37,6 @@ typedef struct {
   csb_idx_t   wait_csb;
   sq_ptr_t    fwd_sq;
   logic       l2_report;
-  logic       l3_report;
   logic       also_miss;
   exc_cause_e cause;
 } plan_t;
@@ -289,7 +288,6 @@ class tb_lq_knobs;
   int unsigned sq_resolve    = 20;
   int unsigned sq_leave      = 50;
   int unsigned late_busy     = 3;
-  int unsigned blocked_early = 50;
   int unsigned online_delay  = 6;
   int unsigned also_miss     = 15;
 endclass
