@@ -930,8 +930,13 @@ class tb_sq_env;
 
   function void check_forwarding(tb_sq_sample_t s);
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (ld_l3[p] != null && !ld_l3[p].load.killed) check_result(ld_l3[p], s.result[p]);
-      if (ld_l2[p] != null && !ld_l2[p].load.killed) begin
+      // A load that missed the DTLB in L1 parks for that first, so its search
+      // result is not used
+      if (ld_l3[p] != null && !ld_l3[p].load.killed) begin
+        if (ld_l3[p].translated) check_result(ld_l3[p], s.result[p]);
+        else ld_l3[p].load.next_issue = tb_cycle + 2;
+      end
+      if (ld_l2[p] != null && !ld_l2[p].load.killed && ld_l2[p].translated) begin
         ld_l2[p].dep_wait = dependence_waits(ld_l2[p].load);
         ld_l2[p].l2_wait  = expect_l2_wait(ld_l2[p]);
         if (s.l2_wait[p] != ld_l2[p].l2_wait) begin
@@ -1314,7 +1319,12 @@ class tb_sq_env;
       end
     end
 
-    if (!valid && auto_flush && rob.size() > 0 && rng.chance_permille(flush_permille)) begin
+    // Flushes come alone, or now and then in the walk-back cycle of another
+    if (!valid && auto_flush && rob.size() > 0 && (rng.chance_permille(
+            flush_permille
+        ) || (cur.flush_valid && rng.chance(
+            20
+        )))) begin
       int first;
       first = (rob[0].kind == KIND_AMO && rob[0].head_done) ? 1 : 0;
       if (rob.size() > first) begin
@@ -1588,7 +1598,10 @@ class tb_sq_env;
 
   function void choose_dependence(tb_sq_op op);
     tb_sq_op dep;
-    if (op.dep_valid || !auto_traffic || mode != PRED_STORE_SET || !rng.chance(dep_pct)) return;
+    // In speculative mode a dependence stands for a load dispatched before a
+    // mode change. The conservative case is left to a directed test.
+    if (op.dep_valid || !auto_traffic || mode == PRED_CONSERVATIVE) return;
+    if (!rng.chance(mode == PRED_STORE_SET ? dep_pct : dep_pct / 3)) return;
     dep = last_store_to(op);
     op.dep_valid = 1'b1;
     if (dep != null && rng.chance(80)) op.dep_sq = dep.sq_ptr;
@@ -1627,6 +1640,7 @@ class tb_sq_env;
   // ---------------------------------------------------------------------------
 
   function void drive_loads(ref tb_sq_drive_t d);
+    bit untranslated;
     for (int p = 0; p < LD_PIPES; p++) begin
       tb_sq_op load;
 
@@ -1657,13 +1671,16 @@ class tb_sq_env;
           ld_request[p] = null;
         end
       end
+      untranslated = 1'b0;
       if (load == null && ld_request[p] == null && auto_traffic && rng.chance(ld_issue_pct)) begin
-        load = pick_load();
+        load         = pick_load();
+        untranslated = rng.chance(3);
       end
       if (load == null || load.in_pipe) continue;
       load.in_pipe = 1'b1;
       load.passes++;
       ld_l1[p]               = new(load, p, tb_cycle);
+      ld_l1[p].translated    = !untranslated;
       d.fwd_req[p].valid     = 1'b1;
       d.fwd_req[p].dw_idx    = load.dw_idx();
       d.fwd_req[p].mask      = load.mask();

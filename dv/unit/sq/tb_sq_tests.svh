@@ -460,22 +460,27 @@ class tb_sq_tests;
   // A load that took its dependence in store-set mode still waits for it
   // after a mode change
   task automatic dependence_mode_change();
-    tb_sq_op st;
-    tb_sq_op ld;
+    pred_mode_e modes[2] = '{PRED_SPECULATIVE, PRED_CONSERVATIVE};
     directed();
     start();
-    st = env.make_store(PageA, 12'ha00, SIZE_D, rng.next());
-    ld = env.make_load(PageB, 12'h050, SIZE_D);
-    dispatch_all('{st, ld});
-    ld.dep_valid = 1'b1;
-    ld.dep_sq    = st.sq_ptr;
-    env.mode     = PRED_SPECULATIVE;
-    cycles(2);
-    search(ld);
-    expect_result(ld, FWD_WAIT, WAIT_DEP, "dependence taken before the mode change");
-    store_ready(st);
-    search(ld);
-    wait_until_idle(500);
+    foreach (modes[m]) begin
+      tb_sq_op st;
+      tb_sq_op ld;
+      env.mode = PRED_STORE_SET;
+      st = env.make_store(PageA, 12'ha00, SIZE_D, rng.next());
+      ld = env.make_load(PageB, 12'h050, SIZE_D);
+      dispatch_all('{st, ld});
+      ld.dep_valid = 1'b1;
+      ld.dep_sq    = st.sq_ptr;
+      env.mode     = modes[m];
+      cycles(2);
+      search(ld);
+      expect_result(ld, FWD_WAIT, WAIT_DEP, "dependence taken before the mode change");
+      store_ready(st);
+      search(ld);
+      expect_result(ld, FWD_NONE, WAIT_NONE, "predicted store set-resolved");
+      wait_until_idle(500);
+    end
   endtask
 
   // Stores of one set resolve in program order, one link a cycle
