@@ -173,7 +173,9 @@ class tb_sq_env;
   // Operations
   // ===========================================================================
 
-  localparam int unsigned PAGES = 4;
+  // Address pool, small so that loads and stores meet
+  int unsigned page_count = 4;
+  int unsigned dw_count   = 6;
 
   function vpn_t page_vpn(int k);
     return vpn_t'(52'h4_0000 + 52'(k));
@@ -185,7 +187,7 @@ class tb_sq_env;
 
   function logic [DW_IN_PAGE_W-1:0] pick_dw();
     logic [DW_IN_PAGE_W-1:0] pool[6] = '{9'h010, 9'h011, 9'h017, 9'h018, 9'h1f8, 9'h0a3};
-    return pool[rng.range(0, 5)];
+    return pool[rng.range(0, dw_count-1)];
   endfunction
 
   function tb_sq_op make_op(tb_kind_e kind);
@@ -196,7 +198,7 @@ class tb_sq_env;
     op      = new();
     op.id   = next_id++;
     op.kind = kind;
-    page    = rng.range(0, PAGES - 1);
+    page    = rng.range(0, page_count - 1);
     op.vpn  = page_vpn(page);
     op.ppn  = page_ppn(page);
     case (rng.range(
@@ -305,6 +307,29 @@ class tb_sq_env;
               model.count(),
               cur.flush_valid,
               cur.retire_cnt
+              ));
+      tb_info($sformatf(
+              "  replay %0b.%s %0b.%s ready %b refill %0b s1 %0b.%s.m%0b %0b.%s.m%0b",
+              s.replay[0].valid,
+              tb_ptr_str(
+                  s.replay[0].sq_ptr
+              ),
+              s.replay[1].valid,
+              tb_ptr_str(
+                  s.replay[1].sq_ptr
+              ),
+              s.issue_ready,
+              cur.dtlb_refill,
+              cur.s1[0].valid,
+              tb_ptr_str(
+                  cur.s1[0].sq_ptr
+              ),
+              cur.s1[0].tlb_miss,
+              cur.s1[1].valid,
+              tb_ptr_str(
+                  cur.s1[1].sq_ptr
+              ),
+              cur.s1[1].tlb_miss
               ));
       if (model.oldest_uncommitted() >= 0) begin
         tb_sq_entry e;
@@ -714,28 +739,35 @@ class tb_sq_env;
     end
   endfunction
 
-  // Replays go oldest first, and none is left waiting
+  // Replays go oldest first, and no ready store waits while a pipe gets no
+  // replay
   function void check_replays(tb_sq_sample_t s);
     int youngest_age;
+    int idle_pipes;
     youngest_age = -1;
+    idle_pipes   = 0;
     for (int p = 0; p < ST_PIPES; p++) begin
       if (s.replay[p].valid && model.live(s.replay[p].sq_ptr)) begin
         int age;
         age = tb_age(s.replay[p].sq_ptr, model.head);
         if (age > youngest_age) youngest_age = age;
       end
+      if (!s.replay[p].valid) idle_pipes++;
     end
     for (int i = 0; i < SQ_DEPTH; i++) begin
       tb_sq_entry e;
       e = model.entry[i];
       if (!e.valid || !e.tlb_wait || !e.tlb_ready || e.in_pipe) continue;
-      if (e.ready_cycle <= tb_cycle - 1 && tb_age(model.ptr_of(i), model.head) < youngest_age) begin
+      if (e.ready_cycle > tb_cycle - 1 || e.late_reported) continue;
+      if (tb_age(model.ptr_of(i), model.head) < youngest_age) begin
+        e.late_reported = 1'b1;
         tb_error($sformatf("replay passed over the older ready %s", e.op.describe()));
-      end
-      if (e.ready_cycle <= tb_cycle - 4 && !e.late_reported) begin
+      end else if (idle_pipes > 0) begin
         e.late_reported = 1'b1;
         tb_error($sformatf(
-                 "%s ready for replay since cycle %0d, not replayed", e.op.describe(), e.ready_cycle
+                 "%s ready for replay since cycle %0d, not replayed with a pipe free",
+                 e.op.describe(),
+                 e.ready_cycle
                  ));
       end
     end

@@ -83,6 +83,8 @@ class tb_sq_tests;
       "random_split":            random_traffic(PRED_STORE_SET, 1);
       "random_full_sq":          random_traffic(PRED_STORE_SET, 2);
       "random_flush_heavy":      random_traffic(PRED_STORE_SET, 3);
+      "random_dense_overlap":    random_traffic(PRED_STORE_SET, 4);
+      "random_tlb_misses":       random_traffic(PRED_STORE_SET, 5);
       "random_init":             random_traffic(PRED_STORE_SET, 0);
       "reset_traffic":           reset_traffic();
       default:                   tb_error($sformatf("unknown test '%s'", name));
@@ -908,6 +910,16 @@ class tb_sq_tests;
         env.csb.send_pct   = 30;
       end
       3:       env.flush_permille = 80;
+      4: begin
+        env.page_count   = 1;
+        env.dw_count     = 2;
+        env.amo_permille = 30;
+        env.disp_pct     = 80;
+      end
+      5: begin
+        env.miss_pct     = 50;
+        env.st_issue_pct = 90;
+      end
       default: ;
     endcase
     start();
