@@ -79,7 +79,6 @@ class tb_sq_env;
 
   // Events seen in the last checked cycle
   int           leave_count;
-  int           drained_ids          [       $];
 
   // Counts for coverage lines
   int unsigned  count_forward_sq;
