@@ -209,7 +209,9 @@ module hw_lsu_fwd_pipe
 
   assign addr_wait = (mode_i == PRED_CONSERVATIVE) && unknown_q;
 
-  // These waits outrank every SQ and CSB result in L3
+  // These waits outrank every SQ and CSB result in L3. A dependence taken
+  // before a change to conservative mode can meet an address wait, and the
+  // dependence wins.
   assign l2_wait_o = l2_search && (dep_wait || addr_wait || split_q);
 
   // ===========================================================================
@@ -400,7 +402,6 @@ module hw_lsu_fwd_pipe
   `HW_ASSERT_NEVER(a_hit_halves_overlap, |(hit_low_q & hit_high_q))
   `HW_ASSERT_NEVER(a_sel_without_hit, (sel_q != '0) && !sq_hit_q)
   `HW_ASSERT(a_hit_has_sel, sq_hit_q |-> (sel_q != '0))
-  `HW_ASSERT_NEVER(a_wait_modes, dep_wait_q && addr_wait_q)
   `HW_ASSERT(a_l2_wait_kept, l2_wait_o |=> (result_o.kind == FWD_WAIT))
   `HW_ASSERT_KNOWN(a_result_known, {result_o.kind, result_o.wait_reason})
 
