@@ -262,6 +262,7 @@ package tb_pkg;
   typedef class tb_dtlb;
   typedef class tb_l1d;
   typedef class tb_regs;
+  typedef class tb_isa_trace;
   typedef class tb_env;
 
   `include "tb_cfg.svh"
@@ -276,6 +277,7 @@ package tb_pkg;
   `include "tb_dtlb.svh"
   `include "tb_l1d.svh"
   `include "tb_regs.svh"
+  `include "tb_trace.svh"
   `include "tb_env.svh"
 
 endpackage
