@@ -126,10 +126,14 @@ class tb_trace_tests extends tb_review_tests;
 
   task automatic replay(string case_name);
     longint limit;
+    string  directory;
+    xdata_t forwards;
+    xdata_t violations;
     random_cfg();
     build_env();
     trace = new();
-    if (!trace.read($sformatf("%s/%s.trace", TraceDir, case_name), env.prog)) return;
+    if (!$value$plusargs("TRACE_DIR=%s", directory)) directory = TraceDir;
+    if (!trace.read($sformatf("%s/%s.trace", directory, case_name), env.prog)) return;
 
     // Flushes of a wrong path at the ROB head clear the reservation
     if (trace.has_sc) cfg.mispredict_pct = 0;
@@ -182,8 +186,17 @@ class tb_trace_tests extends tb_review_tests;
                trace.values
                ));
     end
-    tb_info($sformatf("trace %s: %0d values match Spike, %0d differ, in %0d cycles", case_name,
-                      matched, mismatched, tb_cycle));
+    reg_read(REG_CNT_FORWARDS, forwards);
+    reg_read(REG_CNT_VIOLATIONS, violations);
+    tb_info($sformatf(
+            "trace %s: %0d values match Spike, %0d differ, in %0d cycles, %0d forwards, %0d violations",
+            case_name,
+            matched,
+            mismatched,
+            tb_cycle,
+            forwards,
+            violations
+            ));
   endtask
 
 endclass
