@@ -21,8 +21,8 @@ class tb_isa_trace;
   bit          has_sc;
 
   // Trace pages land on scattered frames, so that no address is its own PA
-  localparam ppn_t PpnBase = 44'h0_0ddc_0000;
-  localparam int unsigned PpnStride = 7;
+  localparam ppn_t        PpnBase    = 44'h0_0ddc_0000;
+  localparam int unsigned PpnStride  = 7;
   localparam int unsigned HotLineMax = 64;
 
   // ===========================================================================

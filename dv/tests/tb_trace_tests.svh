@@ -4,7 +4,7 @@
 
 class tb_trace_tests extends tb_review_tests;
 
-  localparam string TraceDir = "tests/cases/traces";
+  localparam string  TraceDir  = "tests/cases/traces";
   localparam longint MaxCycles = 400_000;
 
   tb_isa_trace trace;

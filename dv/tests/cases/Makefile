@@ -13,7 +13,8 @@ CFLAGS    := -march=rv64ima_zifencei -mabi=lp64 -mcmodel=medany -O2 -ffreestandi
              -fno-builtin -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles -static \
              -T $(CASES_DIR)/link.ld
 
-.PHONY: all traces clean
+.PHONY: all traces check clean
+.DELETE_ON_ERROR:
 
 all: traces
 
@@ -30,6 +31,15 @@ $(OUT)/%.log: $(OUT)/%.elf
 traces/%.trace: $(OUT)/%.log $(OUT)/%.elf make_trace.py
 	@mkdir -p traces
 	$(PYTHON) make_trace.py --elf $(OUT)/$*.elf --log $(OUT)/$*.log --source $*.c --out $@
+
+# The committed traces must be what their programs make today
+check: $(addprefix $(OUT)/,$(addsuffix .log,$(PROGRAMS)))
+	@for p in $(PROGRAMS); do \
+	  $(PYTHON) make_trace.py --elf $(OUT)/$$p.elf --log $(OUT)/$$p.log --source $$p.c \
+	    --out $(OUT)/$$p.trace > /dev/null || exit 1; \
+	  cmp -s $(OUT)/$$p.trace traces/$$p.trace || { echo "traces/$$p.trace is stale"; exit 1; }; \
+	done
+	@echo "traces match their programs"
 
 clean:
 	rm -rf $(OUT)
