@@ -135,7 +135,8 @@ class tb_trace_tests extends tb_review_tests;
     if (!$value$plusargs("TRACE_DIR=%s", directory)) directory = TraceDir;
     if (!trace.read($sformatf("%s/%s.trace", directory, case_name), env.prog)) return;
 
-    // Flushes of a wrong path at the ROB head clear the reservation
+    // Wrong paths stay off for a trace with an SC, because a branch flush that
+    // kills the ROB head clears the reservation
     if (trace.has_sc) cfg.mispredict_pct = 0;
 
     trace.map(env.pt, env.prog);
