@@ -614,7 +614,9 @@ class tb_disamb_tests extends tb_review_tests;
       void'(add_store(env.prog.page_va(2) + vaddr_t'(r * 64), 64'h7777, 0));
       second[r] = add_store(x + vaddr_t'((second_size[r] == SIZE_W) ? 4 : 0),
                             64'h1a1b_1c1d_1e1f_1011 + 64'(r << 8), 0, second_size[r]);
-      env.prog.ops[second[r]].hold = 3;
+      // The first entry of the line must be selected before the second store
+      // commits, which takes its four idle cycles of hold-back in RVWMO
+      env.prog.ops[second[r]].hold = 12;
       load[r] = add_load(x + vaddr_t'(load_offset[r]), 1, load_size[r]);
     end
     start();
