@@ -16,14 +16,18 @@ mkdir -p "$logs"
 
 # One simulation, its verdict taken from the PASS line of its log
 # A name unit/test runs the unit testbench of that unit
+# A name test.N runs test again under the seed of its own line
 run_one() {
   local build=$1 name=$2 seed=$3
   shift 3
   local log=$logs/${name//\//.}.${build}.log
   local binary=$build_dir/$build/Vtb test=$name
-  if [[ "$name" == */* ]]; then
-    binary=$build_dir/unit_${name%%/*}/$build/Vtb
-    test=${name#*/}
+  if [[ "$test" =~ ^(.+)\.[0-9]+$ ]]; then
+    test=${BASH_REMATCH[1]}
+  fi
+  if [[ "$test" == */* ]]; then
+    binary=$build_dir/unit_${test%%/*}/$build/Vtb
+    test=${test#*/}
   fi
   local start=$SECONDS
   timeout "$timeout_s" "$binary" +TEST="$test" +SEED="$seed" "$@" > "$log" 2>&1

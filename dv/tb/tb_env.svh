@@ -18,6 +18,8 @@ class tb_env;
   tb_random     rng;
 
   tb_drive_t    drive_cur;
+  tb_sample_t   last_sample;
+  tb_drive_t    last_drive;
   bit           trace_on;
   longint       trace_from;
   bit           in_reset;
@@ -240,6 +242,8 @@ class tb_env;
     tb_drive_t d;
     tb_cycle++;
     d = applied(drive_cur, s);
+    last_sample = s;
+    last_drive  = d;
     if (d.flush_valid != drive_cur.flush_valid && rst_n) held_flushes++;
     if (!rst_n) begin
       if (!in_reset) enter_reset();

@@ -12,6 +12,8 @@ module tb_protocol_checker
     input logic       [DISP_WIDTH-1:0] disp_valid_i,
     input disp_slot_t [DISP_WIDTH-1:0] disp_slot_i,
     input logic                        disp_ready_o,
+    input lq_ptr_t                     lq_tail_o,
+    input sq_ptr_t                     sq_tail_o,
 
     input logic      [LD_PIPES-1:0] ld_issue_valid_i,
     input ld_issue_t [LD_PIPES-1:0] ld_issue_i,
@@ -39,6 +41,8 @@ module tb_protocol_checker
     input logic    head_busy_o,
 
     input logic         [TLB_PORTS-1:0] dtlb_req_valid_o,
+    input dtlb_req_t    [TLB_PORTS-1:0] dtlb_req_o,
+    input dtlb_rsp_t    [TLB_PORTS-1:0] dtlb_rsp_i,
     input logic         [ LD_PIPES-1:0] l1d_ld_req_valid_o,
     input logic         [ LD_PIPES-1:0] l1d_ld_tag_valid_o,
     input logic                         l1d_fill_valid_i,
@@ -66,6 +70,134 @@ module tb_protocol_checker
                          l1d_amo_valid_o || reg_rsp_valid_o;
   assign ready_outputs = disp_ready_o || |ld_issue_ready_o || |st_issue_ready_o ||
                          l1d_fill_ready_o;
+
+  // ===========================================================================
+  // Live operations behind the DTLB requests
+  // ===========================================================================
+  // A replay carries no queue index, so a replayed lookup is matched by its
+  // page against the entries whose first lookup missed. Such an entry stays
+  // marked until a flush kills it or its index is allocated again, which can
+  // only let a request pass, never fail one.
+
+  rob_id_t                 lq_rob_id   [LQ_DEPTH];
+  logic                    lq_tlb_wait [LQ_DEPTH];
+  vpn_t                    lq_page     [LQ_DEPTH];
+  rob_id_t                 sq_rob_id   [SQ_DEPTH];
+  logic                    sq_tlb_wait [SQ_DEPTH];
+  vpn_t                    sq_page     [SQ_DEPTH];
+
+  logic    [TLB_PORTS-1:0] issued_q;
+  logic    [TLB_PORTS-1:0] replayed_q;
+  vpn_t    [TLB_PORTS-1:0] issue_page_q;
+  int unsigned             issue_idx_q [TLB_PORTS];
+  logic    [TLB_PORTS-1:0] live_request;
+
+  function automatic vpn_t issue_page(xdata_t base, logic [11:0] offset);
+    vaddr_t va;
+    va = base + {{(VA_W - 12) {offset[11]}}, offset};
+    return va[VA_W-1:PAGE_OFS_W];
+  endfunction
+
+  function automatic bit takes_sq(mem_op_e op);
+    return op == OP_STORE || op == OP_SC || op == OP_AMO;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < LQ_DEPTH; i++) lq_tlb_wait[i] <= 1'b0;
+      for (int i = 0; i < SQ_DEPTH; i++) sq_tlb_wait[i] <= 1'b0;
+      issued_q   <= '0;
+      replayed_q <= '0;
+    end else begin
+      int unsigned lq_count;
+      int unsigned sq_count;
+
+      // First lookup of an issued operation missed
+      for (int q = 0; q < TLB_PORTS; q++) begin
+        if (dtlb_req_valid_o[q] && !dtlb_rsp_i[q].hit && issued_q[q]) begin
+          if (q < LD_PIPES) begin
+            lq_tlb_wait[issue_idx_q[q]] <= 1'b1;
+            lq_page[issue_idx_q[q]]     <= dtlb_req_o[q].vpn;
+          end else begin
+            sq_tlb_wait[issue_idx_q[q]] <= 1'b1;
+            sq_page[issue_idx_q[q]]     <= dtlb_req_o[q].vpn;
+          end
+        end
+      end
+
+      // Flush
+      if (flush_valid_i) begin
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+          if (tb_killed(lq_rob_id[i], flush_rob_id_i, rob_head_id_i)) lq_tlb_wait[i] <= 1'b0;
+        end
+        for (int i = 0; i < SQ_DEPTH; i++) begin
+          if (tb_killed(sq_rob_id[i], flush_rob_id_i, rob_head_id_i)) sq_tlb_wait[i] <= 1'b0;
+        end
+      end
+
+      // Allocation
+      lq_count = 0;
+      sq_count = 0;
+      if (|disp_valid_i && disp_ready_o && !flush_valid_i) begin
+        for (int k = 0; k < DISP_WIDTH; k++) begin
+          int unsigned idx;
+          if (!disp_valid_i[k]) continue;
+          if (disp_slot_i[k].op != OP_STORE) begin
+            idx              = (int'(lq_tail_o.idx) + lq_count) % LQ_DEPTH;
+            lq_rob_id[idx]   <= disp_slot_i[k].rob_id;
+            lq_tlb_wait[idx] <= 1'b0;
+            lq_count++;
+          end
+          if (takes_sq(disp_slot_i[k].op)) begin
+            idx              = (int'(sq_tail_o.idx) + sq_count) % SQ_DEPTH;
+            sq_rob_id[idx]   <= disp_slot_i[k].rob_id;
+            sq_tlb_wait[idx] <= 1'b0;
+            sq_count++;
+          end
+        end
+      end
+
+      // Issue and replay cycles seen by the next lookup
+      for (int p = 0; p < LD_PIPES; p++) begin
+        int unsigned idx;
+        idx            = int'(ld_issue_i[p].lq_ptr.idx);
+        issued_q[p]    <= ld_issue_valid_i[p] && ld_issue_ready_o[p] &&
+                          !(flush_valid_i && tb_killed(lq_rob_id[idx], flush_rob_id_i, rob_head_id_i));
+        replayed_q[p]  <= !ld_issue_ready_o[p];
+        issue_page_q[p] <= issue_page(ld_issue_i[p].base, ld_issue_i[p].offset);
+        issue_idx_q[p] <= idx;
+      end
+      for (int p = 0; p < ST_PIPES; p++) begin
+        int unsigned idx;
+        idx = int'(st_issue_i[p].sq_ptr.idx);
+        issued_q[LD_PIPES+p] <= st_issue_valid_i[p] && st_issue_ready_o[p] &&
+                                !(flush_valid_i && tb_killed(sq_rob_id[idx], flush_rob_id_i,
+                                                             rob_head_id_i));
+        replayed_q[LD_PIPES+p] <= !st_issue_ready_o[p];
+        issue_page_q[LD_PIPES+p] <= issue_page(st_issue_i[p].base, st_issue_i[p].offset);
+        issue_idx_q[LD_PIPES+p] <= idx;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < TLB_PORTS; q++) begin
+      logic waiting;
+      waiting = 1'b0;
+      if (q < LD_PIPES) begin
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+          if (lq_tlb_wait[i] && lq_page[i] == dtlb_req_o[q].vpn) waiting = 1'b1;
+        end
+      end else begin
+        for (int i = 0; i < SQ_DEPTH; i++) begin
+          if (sq_tlb_wait[i] && sq_page[i] == dtlb_req_o[q].vpn) waiting = 1'b1;
+        end
+      end
+      live_request[q] = (dtlb_req_o[q].store == (q >= LD_PIPES)) &&
+                        ((issued_q[q] && dtlb_req_o[q].vpn == issue_page_q[q]) ||
+                         (replayed_q[q] && waiting));
+    end
+  end
 
   // Properties keep their hand layout because the formatter splits $past()
   // and $stable() calls across lines.
@@ -159,6 +291,22 @@ module tb_protocol_checker
                      st_issue_valid_i[p] && !st_issue_ready_o[p] |=>
                      flush_request_i || (st_issue_valid_i[p] && $stable(st_issue_i[p])))
     else tb_error($sformatf("testbench: store issue %0d changed before it was taken", p));
+
+  end
+
+  // ===========================================================================
+  // DTLB requests
+  // ===========================================================================
+
+  // A lookup belongs to an operation issued or replayed into the pipe in the
+  // cycle before and not flushed since
+  for (genvar q = 0; q < TLB_PORTS; q++) begin : g_dtlb_port
+
+    a_dtlb_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     dtlb_req_valid_o[q] |-> live_request[q])
+    else tb_error($sformatf("DTLB request on port %0d page %h store %0b for no live operation",
+                            q, dtlb_req_o[q].vpn, dtlb_req_o[q].store));
 
   end
 

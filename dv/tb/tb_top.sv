@@ -159,6 +159,8 @@ module tb_top
       .disp_valid_i      (drive.disp_valid),
       .disp_slot_i       (drive.disp_slot),
       .disp_ready_o      (disp_ready),
+      .lq_tail_o         (lq_tail),
+      .sq_tail_o         (sq_tail),
       .ld_issue_valid_i  (drive.ld_issue_valid),
       .ld_issue_i        (drive.ld_issue),
       .ld_issue_ready_o  (ld_issue_ready),
@@ -182,6 +184,8 @@ module tb_top
       .replay_valid_o    (replay_valid),
       .head_busy_o       (head_busy),
       .dtlb_req_valid_o  (dtlb_req_valid),
+      .dtlb_req_o        (dtlb_req),
+      .dtlb_rsp_i        (dtlb_rsp),
       .l1d_ld_req_valid_o(l1d_ld_req_valid),
       .l1d_ld_tag_valid_o(l1d_ld_tag_valid),
       .l1d_fill_valid_i  (drive.l1d_fill_valid),
@@ -252,9 +256,13 @@ module tb_top
     end
   end
 
+  // Reset falls from a known high level, because a line that random
+  // initialization starts low gives the flops no edge to reset on
   initial begin
     drive        = '0;
     tlb_view     = '0;
+    u_sys.rst_ni = 1'b1;
+    #0.1ns;
     u_sys.rst_ni = 1'b0;
     tests        = new(u_sys, MemModel);
     tests.run();

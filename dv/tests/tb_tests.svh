@@ -46,7 +46,8 @@ class tb_tests extends tb_test_base;
     tb_review_tests review   = new(this);
     tb_disamb_tests disamb   = new(this);
     tb_csb_tests    csb      = new(this);
-    tb_review_tests areas[$] = '{review, disamb, csb};
+    tb_squash_tests squash   = new(this);
+    tb_review_tests areas[$] = '{review, disamb, csb, squash};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);
