@@ -101,6 +101,8 @@ Module                Directory     Job
 ``hw_lsu_csb_search`` ``rtl/csb``   two-stage CSB search of one load pipe
 ``hw_lsu_ld_pipe``    ``rtl/pipe``  one load pipe, L0 to L4
 ``hw_lsu_st_pipe``    ``rtl/pipe``  one store address pipe, S0 to S3
+``hw_lsu_flush_kill`` ``rtl/pipe``  flush kill of every stage of one pipe
+``hw_lsu_dtlb_port``  ``rtl/pipe``  DTLB request and response of one pipe
 ``hw_lsu_order``      ``rtl/order`` fences, atomics, reservation and fault
                                     reports at the ROB head
 ===================== ============= ==========================================

@@ -9,6 +9,8 @@ rtl/lq/hw_lsu_lq_search.sv
 rtl/lq/hw_lsu_lq_select.sv
 rtl/lq/hw_lsu_lq_wake.sv
 rtl/order/hw_lsu_order.sv
+rtl/pipe/hw_lsu_dtlb_port.sv
+rtl/pipe/hw_lsu_flush_kill.sv
 rtl/pipe/hw_lsu_ld_pipe.sv
 rtl/pipe/hw_lsu_st_pipe.sv
 rtl/ram/hw_ram_1rw.sv

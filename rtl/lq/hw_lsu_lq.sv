@@ -39,14 +39,14 @@ module hw_lsu_lq
     input  ld_l4_t      [LD_PIPES-1:0] l4_i,
 
     // Wake sources
-    input sq_ptr_t                  sq_head_i,
-    input sq_view_t [ SQ_DEPTH-1:0] sq_view_i,
+    input  sq_ptr_t                  sq_head_i,
+    input  sq_view_t [ SQ_DEPTH-1:0] sq_view_i,
     input  logic     [CSB_DEPTH-1:0] csb_valid_i,
     output logic     [CSB_DEPTH-1:0] csb_wait_o,
-    input logic                     st_addr_pulse_i,
-    input logic                     dtlb_refill_i,
-    input logic                     mshr_free_i,
-    input logic                     l1d_online_i,
+    input  logic                     st_addr_pulse_i,
+    input  logic                     dtlb_refill_i,
+    input  logic                     mshr_free_i,
+    input  logic                     l1d_online_i,
 
     // Searches
     input st_search_t [ST_PIPES-1:0] st_search_i,
@@ -75,15 +75,6 @@ module hw_lsu_lq
   function automatic lq_ptr_t entry_ptr(lq_idx_t idx, lq_ptr_t head);
     entry_ptr.idx  = idx;
     entry_ptr.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
-  endfunction
-
-  function automatic lq_idx_t encode(entry_vec_t onehot);
-    encode = '0;
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        encode = encode | lq_idx_t'(i);
-      end
-    end
   endfunction
 
   // ===========================================================================
@@ -144,6 +135,8 @@ module hw_lsu_lq
   logic                           walkback_q;
   logic       [         0:0]      walkback_any;
   entry_vec_t [         0:0]      walkback_oldest;
+  lq_ptr_t    [         0:0]      walkback_ptr;
+  logic                           unused_oldest;
   rob_id_t                        flush_age;
 
   always_comb begin
@@ -194,17 +187,21 @@ module hw_lsu_lq
       .Depth(LQ_DEPTH),
       .Picks(1)
   ) u_walkback_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (killed_q),
-      .start_i (head_q.idx),
-      .valid_o (walkback_any),
-      .onehot_o(walkback_oldest)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (killed_q),
+      .start_i     (head_q.idx),
+      .start_wrap_i(head_q.wrap),
+      .valid_o     (walkback_any),
+      .onehot_o    (walkback_oldest),
+      .ptr_o       (walkback_ptr)
   );
+
+  assign unused_oldest = ^walkback_oldest;
 
   always_comb begin
     if (walkback_q && walkback_any[0]) begin
-      tail_d = entry_ptr(encode(walkback_oldest[0]), head_q);
+      tail_d = walkback_ptr[0];
     end else begin
       tail_d = lq_ptr_add(tail_q, 32'(alloc_cnt));
     end

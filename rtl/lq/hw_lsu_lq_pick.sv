@@ -13,8 +13,10 @@ module hw_lsu_lq_pick #(
     input  logic                        rst_ni,
     input  logic [Depth-1:0]            req_i,
     input  logic [ IdxW-1:0]            start_i,
+    input  logic                        start_wrap_i,
     output logic [Picks-1:0]            valid_o,
-    output logic [Picks-1:0][Depth-1:0] onehot_o
+    output logic [Picks-1:0][Depth-1:0] onehot_o,
+    output logic [Picks-1:0][   IdxW:0] ptr_o
 );
 
   typedef logic [Depth-1:0] vec_t;
@@ -44,10 +46,22 @@ module hw_lsu_lq_pick #(
   // Both halves are searched in parallel, and the upper one wins when it has a request
   for (genvar k = 0; k < Picks; k++) begin : g_pick
     vec_t upper;
+    logic use_upper;
 
     assign upper       = remaining[k] & from_start;
-    assign onehot_o[k] = (upper != '0) ? lowest(upper) : lowest(remaining[k]);
+    assign use_upper   = upper != '0;
+    assign onehot_o[k] = use_upper ? lowest(upper) : lowest(remaining[k]);
     assign valid_o[k]  = remaining[k] != '0;
+
+    // Pointer of the pick, whose wrap bit follows from the half it was found in
+    always_comb begin
+      ptr_o[k] = {use_upper ? start_wrap_i : !start_wrap_i, IdxW'(0)};
+      for (int i = 0; i < Depth; i++) begin
+        if (onehot_o[k][i]) begin
+          ptr_o[k][IdxW-1:0] = ptr_o[k][IdxW-1:0] | IdxW'(i);
+        end
+      end
+    end
 
     if (k + 1 < Picks) begin : g_next
       assign remaining[k+1] = remaining[k] & ~onehot_o[k];
@@ -62,6 +76,7 @@ module hw_lsu_lq_pick #(
     `HW_ASSERT_ONEHOT0(a_pick_onehot, onehot_o[k])
     `HW_ASSERT_NEVER(a_pick_unrequested, |(onehot_o[k] & ~req_i))
     `HW_ASSERT(a_pick_valid, valid_o[k] == (onehot_o[k] != '0))
+    `HW_ASSERT(a_pick_ptr, valid_o[k] |-> onehot_o[k][ptr_o[k][IdxW-1:0]])
   end
 
 endmodule

@@ -201,6 +201,8 @@ module hw_lsu_lq_search
   entry_vec_t                any_violation;
   logic       [         0:0] pick_valid;
   entry_vec_t [         0:0] pick;
+  lq_ptr_t    [         0:0] pick_ptr;
+  logic                      unused_ptr;
   logic       [ST_PIPES-1:0] store_hit;
   logic                      second_store;
   lq_squash_t                squash_d;
@@ -218,13 +220,17 @@ module hw_lsu_lq_search
       .Depth(LQ_DEPTH),
       .Picks(1)
   ) u_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (candidate),
-      .start_i (head_i.idx),
-      .valid_o (pick_valid),
-      .onehot_o(pick)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (candidate),
+      .start_i     (head_i.idx),
+      .start_wrap_i(head_i.wrap),
+      .valid_o     (pick_valid),
+      .onehot_o    (pick),
+      .ptr_o       (pick_ptr)
   );
+
+  assign unused_ptr = ^pick_ptr;
 
   // Train with the younger store when both pipes hit the chosen load
   always_comb begin

@@ -20,17 +20,9 @@ module hw_lsu_lq_select
 
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
 
-  function automatic lq_idx_t encode(entry_vec_t onehot);
-    encode = '0;
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        encode = encode | lq_idx_t'(i);
-      end
-    end
-  endfunction
-
   logic       [LD_PIPES-1:0] pick_valid;
   entry_vec_t [LD_PIPES-1:0] pick;
+  lq_ptr_t    [LD_PIPES-1:0] pick_ptr;
   lq_replay_t [LD_PIPES-1:0] replay_d;
   lq_replay_t [LD_PIPES-1:0] replay_q;
   logic       [LD_PIPES-1:0] issue_ready_q;
@@ -40,21 +32,22 @@ module hw_lsu_lq_select
       .Depth(LQ_DEPTH),
       .Picks(LD_PIPES)
   ) u_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (ready_i),
-      .start_i (head_i.idx),
-      .valid_o (pick_valid),
-      .onehot_o(pick)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (ready_i),
+      .start_i     (head_i.idx),
+      .start_wrap_i(head_i.wrap),
+      .valid_o     (pick_valid),
+      .onehot_o    (pick),
+      .ptr_o       (pick_ptr)
   );
 
   always_comb begin
     pick_o = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
       pick_o |= pick[p];
-      replay_d[p].valid = pick_valid[p];
-      replay_d[p].lq_ptr.idx = encode(pick[p]);
-      replay_d[p].lq_ptr.wrap = (replay_d[p].lq_ptr.idx >= head_i.idx) ? head_i.wrap : !head_i.wrap;
+      replay_d[p].valid  = pick_valid[p];
+      replay_d[p].lq_ptr = pick_ptr[p];
     end
   end
 

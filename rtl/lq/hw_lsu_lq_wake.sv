@@ -39,15 +39,6 @@ module hw_lsu_lq_wake
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
   typedef logic [LQ_IDX_W:0] lq_age_t;
 
-  function automatic lq_idx_t encode(entry_vec_t onehot);
-    encode = '0;
-    for (int i = 0; i < LQ_DEPTH; i++) begin
-      if (onehot[i]) begin
-        encode = encode | lq_idx_t'(i);
-      end
-    end
-  endfunction
-
   // ===========================================================================
   // Barrier pointer
   // ===========================================================================
@@ -55,9 +46,10 @@ module hw_lsu_lq_wake
   // The pointer is a flop. A finished barrier therefore holds younger loads
   // for one extra cycle, which is safe.
   entry_vec_t        barrier_live;
-  logic        [0:0] barrier_any;
   entry_vec_t  [0:0] barrier_oldest;
-  lq_ptr_t           barrier_ptr;
+  logic              unused_oldest;
+  logic        [0:0] barrier_any;
+  lq_ptr_t     [0:0] barrier_ptr;
   lq_barrier_t       barrier_q;
   lq_age_t           barrier_age;
 
@@ -67,27 +59,28 @@ module hw_lsu_lq_wake
       .Depth(LQ_DEPTH),
       .Picks(1)
   ) u_barrier_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (barrier_live),
-      .start_i (head_i.idx),
-      .valid_o (barrier_any),
-      .onehot_o(barrier_oldest)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (barrier_live),
+      .start_i     (head_i.idx),
+      .start_wrap_i(head_i.wrap),
+      .valid_o     (barrier_any),
+      .onehot_o    (barrier_oldest),
+      .ptr_o       (barrier_ptr)
   );
-
-  assign barrier_ptr.idx  = encode(barrier_oldest[0]);
-  assign barrier_ptr.wrap = (barrier_ptr.idx >= head_i.idx) ? head_i.wrap : !head_i.wrap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       barrier_q <= '0;
     end else begin
       barrier_q.valid  <= barrier_any[0];
-      barrier_q.lq_ptr <= barrier_ptr;
+      barrier_q.lq_ptr <= barrier_ptr[0];
     end
   end
 
-  assign barrier_o   = barrier_q;
+  assign unused_oldest = ^barrier_oldest;
+
+  assign barrier_o = barrier_q;
   assign barrier_age = lq_age(barrier_q.lq_ptr, head_i);
 
   // ===========================================================================

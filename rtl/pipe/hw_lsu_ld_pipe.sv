@@ -95,19 +95,12 @@ module hw_lsu_ld_pipe
     logic st_addr;
   } wake_seen_t;
 
-  // Previous-cycle flush
-  logic       prev_flush_q;
-  rob_id_t    prev_flush_id_q;
-  rob_id_t    prev_head_id_q;
-
   // L0
   logic       l0_replay;
   logic       l0_valid;
   logic       l0_kill;
   logic       l0_live;
   logic       l0_search;
-  logic       kill_now;
-  logic       kill_prev;
   vaddr_t     agu_offset;
   vaddr_t     agu_addr;
   page_ofs_t  l0_offset;
@@ -128,10 +121,11 @@ module hw_lsu_ld_pipe
   sq_ptr_t    l1_dep_sq_q;
   logic       l1_flush;
   logic       l1_live;
-  logic       dtlb_fault;
   logic       l1_tlb_miss;
   logic       l1_tlb_fault;
   logic       l1_tlb_hit;
+  exc_cause_e l1_tlb_cause;
+  ppn_t       l1_tlb_ppn;
   lq_dist_t   l1_age;
   lq_dist_t   barrier_age;
   logic       l1_barrier;
@@ -227,26 +221,21 @@ module hw_lsu_ld_pipe
     l0_ctx.dep_waited  = l0_replay && lq_rd_i.dep_valid && (mode_i == PRED_STORE_SET);
   end
 
-  // A replay or issue is chosen a cycle ahead, so it is also checked against the flush of the
-  // previous cycle. Killed ROB ids are not reused before dispatch resumes.
-  assign kill_now  = flush_valid_i && rob_killed(lq_rd_i.rob_id, flush_rob_id_i, rob_head_id_i);
-  assign kill_prev = prev_flush_q && rob_killed(lq_rd_i.rob_id, prev_flush_id_q, prev_head_id_q);
-  assign l0_kill   = kill_now || kill_prev;
+  // Flush kill of every stage
+  hw_lsu_flush_kill #(
+    .Stages(5)
+  ) u_flush_kill (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rob_head_id_i (rob_head_id_i),
+    .flush_valid_i (flush_valid_i),
+    .flush_rob_id_i(flush_rob_id_i),
+    .rob_id_i      ({l4_rob_id_q, l3_q.rob_id, l2_q.rob_id, l1_q.rob_id, lq_rd_i.rob_id}),
+    .kill_o        ({l4_flush, l3_flush, l2_flush, l1_flush, l0_kill})
+  );
+
   assign l0_live   = l0_valid && !l0_kill;
   assign l0_search = (lq_rd_i.op == OP_LOAD) && !l0_ctx.split;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_flush_q <= 1'b0;
-    end else begin
-      prev_flush_q <= flush_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    prev_flush_id_q <= flush_rob_id_i;
-    prev_head_id_q  <= rob_head_id_i;
-  end
 
   // ===========================================================================
   // L1 DTLB, L1D request and search stage 1
@@ -276,28 +265,35 @@ module hw_lsu_ld_pipe
     l1_dep_sq_q    <= lq_rd_i.dep_sq;
   end
 
-  assign l1_flush = flush_valid_i && rob_killed(l1_q.rob_id, flush_rob_id_i, rob_head_id_i);
   assign l1_live  = l1_valid_q && !l1_flush;
 
   // DTLB
-  assign dtlb_req_valid_o = l1_tlb_req_q;
-  assign dtlb_req_o.vpn   = l1_q.page;
-  assign dtlb_req_o.store = 1'b0;
-
-  assign dtlb_fault   = dtlb_rsp_i.page_fault || dtlb_rsp_i.access_fault;
-  assign l1_tlb_miss  = l1_tlb_req_q && !dtlb_rsp_i.hit;
-  assign l1_tlb_fault = l1_tlb_req_q && dtlb_rsp_i.hit && dtlb_fault;
-  assign l1_tlb_hit   = l1_tlb_req_q && dtlb_rsp_i.hit && !dtlb_fault;
+  hw_lsu_dtlb_port #(
+    .Store(1'b0)
+  ) u_dtlb_port (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .req_i           (l1_tlb_req_q),
+    .vpn_i           (l1_q.page),
+    .dtlb_req_valid_o(dtlb_req_valid_o),
+    .dtlb_req_o      (dtlb_req_o),
+    .dtlb_rsp_i      (dtlb_rsp_i),
+    .miss_o          (l1_tlb_miss),
+    .fault_o         (l1_tlb_fault),
+    .hit_o           (l1_tlb_hit),
+    .ppn_o           (l1_tlb_ppn),
+    .cause_o         (l1_tlb_cause)
+  );
 
   always_comb begin
     l1_ctx = l1_q;
     if (l1_tlb_hit) begin
-      l1_ctx.page       = vpn_t'(dtlb_rsp_i.ppn);
+      l1_ctx.page       = vpn_t'(l1_tlb_ppn);
       l1_ctx.translated = 1'b1;
     end
     if (l1_tlb_fault) begin
       l1_ctx.exc   = 1'b1;
-      l1_ctx.cause = dtlb_rsp_i.page_fault ? EXC_LOAD_PAGE : EXC_LOAD_ACCESS;
+      l1_ctx.cause = l1_tlb_cause;
     end
   end
 
@@ -361,8 +357,6 @@ module hw_lsu_ld_pipe
     l2_mask_q <= l1_mask_q;
   end
 
-  assign l2_flush = flush_valid_i && rob_killed(l2_q.rob_id, flush_rob_id_i, rob_head_id_i);
-
   assign l1d_tag_valid_o = l2_tag_q;
   assign l1d_tag_o.kill  = l2_kill_q;
   assign l1d_tag_o.ptag  = l2_q.page[PPN_W-1:0];
@@ -411,7 +405,6 @@ module hw_lsu_ld_pipe
     l3_q <= l2_q;
   end
 
-  assign l3_flush   = flush_valid_i && rob_killed(l3_q.rob_id, flush_rob_id_i, rob_head_id_i);
   assign l3_at_head = l3_q.rob_id == rob_head_id_i;
 
   assign l3_line  = {l3_q.page[PPN_W-1:0], l3_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};
@@ -513,8 +506,6 @@ module hw_lsu_ld_pipe
     l4_rob_id_q <= l3_q.rob_id;
     l4_data_q   <= l3_data;
   end
-
-  assign l4_flush = flush_valid_i && rob_killed(l4_rob_id_q, flush_rob_id_i, rob_head_id_i);
 
   assign wb_valid_o     = l4_wb_q;
   assign wb_o.pdst      = l4_pdst_q;

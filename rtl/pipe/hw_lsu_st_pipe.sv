@@ -60,17 +60,10 @@ module hw_lsu_st_pipe
 
   typedef logic [DWORD_OFS_W-1:0] byte_ofs_t;
 
-  // Previous-cycle flush
-  logic       prev_flush_q;
-  rob_id_t    prev_flush_id_q;
-  rob_id_t    prev_head_id_q;
-
   // S0
   logic       s0_replay;
   logic       s0_valid;
   logic       s0_kill;
-  logic       kill_now;
-  logic       kill_prev;
   logic       s0_live;
   logic       s0_atomic;
   vaddr_t     agu_offset;
@@ -84,10 +77,11 @@ module hw_lsu_st_pipe
   st_ctx_t    s1_q;
   logic       s1_flush;
   logic       s1_live;
-  logic       dtlb_fault;
   logic       s1_tlb_miss;
   logic       s1_tlb_fault;
   logic       s1_tlb_hit;
+  exc_cause_e s1_tlb_cause;
+  ppn_t       s1_tlb_ppn;
   line_addr_t s1_line;
   logic       s1_pf_repeat;
   logic       s1_pf;
@@ -134,25 +128,20 @@ module hw_lsu_st_pipe
     s0_ctx.cause    = EXC_STORE_MISALIGNED;
   end
 
-  // A replay or issue is chosen a cycle ahead, so it is also checked against the flush of the
-  // previous cycle. Killed ROB ids are not reused before dispatch resumes.
-  assign kill_now  = flush_valid_i && rob_killed(sq_rd_i.rob_id, flush_rob_id_i, rob_head_id_i);
-  assign kill_prev = prev_flush_q && rob_killed(sq_rd_i.rob_id, prev_flush_id_q, prev_head_id_q);
-  assign s0_kill   = kill_now || kill_prev;
-  assign s0_live   = s0_valid && !s0_kill;
+  // Flush kill of every stage
+  hw_lsu_flush_kill #(
+    .Stages(4)
+  ) u_flush_kill (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rob_head_id_i (rob_head_id_i),
+    .flush_valid_i (flush_valid_i),
+    .flush_rob_id_i(flush_rob_id_i),
+    .rob_id_i      ({s3_rob_id_q, s2_rob_id_q, s1_q.rob_id, sq_rd_i.rob_id}),
+    .kill_o        ({s3_flush, s2_flush, s1_flush, s0_kill})
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_flush_q <= 1'b0;
-    end else begin
-      prev_flush_q <= flush_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    prev_flush_id_q <= flush_rob_id_i;
-    prev_head_id_q  <= rob_head_id_i;
-  end
+  assign s0_live = s0_valid && !s0_kill;
 
   // ===========================================================================
   // S1 DTLB and address write
@@ -172,18 +161,25 @@ module hw_lsu_st_pipe
     s1_q <= s0_ctx;
   end
 
-  assign s1_flush = flush_valid_i && rob_killed(s1_q.rob_id, flush_rob_id_i, rob_head_id_i);
   assign s1_live  = s1_valid_q && !s1_flush;
 
   // DTLB
-  assign dtlb_req_valid_o = s1_tlb_req_q;
-  assign dtlb_req_o.vpn   = s1_q.page;
-  assign dtlb_req_o.store = 1'b1;
-
-  assign dtlb_fault   = dtlb_rsp_i.page_fault || dtlb_rsp_i.access_fault;
-  assign s1_tlb_miss  = s1_tlb_req_q && !dtlb_rsp_i.hit;
-  assign s1_tlb_fault = s1_tlb_req_q && dtlb_rsp_i.hit && dtlb_fault;
-  assign s1_tlb_hit   = s1_tlb_req_q && dtlb_rsp_i.hit && !dtlb_fault;
+  hw_lsu_dtlb_port #(
+    .Store(1'b1)
+  ) u_dtlb_port (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .req_i           (s1_tlb_req_q),
+    .vpn_i           (s1_q.page),
+    .dtlb_req_valid_o(dtlb_req_valid_o),
+    .dtlb_req_o      (dtlb_req_o),
+    .dtlb_rsp_i      (dtlb_rsp_i),
+    .miss_o          (s1_tlb_miss),
+    .fault_o         (s1_tlb_fault),
+    .hit_o           (s1_tlb_hit),
+    .ppn_o           (s1_tlb_ppn),
+    .cause_o         (s1_tlb_cause)
+  );
 
   // SQ address write, virtual page kept on a miss or a fault
   always_comb begin
@@ -194,17 +190,14 @@ module hw_lsu_st_pipe
     s1_o.refill_seen = s1_tlb_miss && dtlb_refill_i;
     s1_o.exc         = s1_q.exc || s1_tlb_fault;
     s1_o.split       = s1_q.split;
-    s1_o.page        = s1_tlb_hit ? vpn_t'(dtlb_rsp_i.ppn) : s1_q.page;
+    s1_o.page        = s1_tlb_hit ? vpn_t'(s1_tlb_ppn) : s1_q.page;
     s1_o.offset      = s1_q.offset;
     s1_o.mask        = s1_q.mask;
-    s1_o.cause       = s1_q.cause;
-    if (s1_tlb_fault) begin
-      s1_o.cause = dtlb_rsp_i.page_fault ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
-    end
+    s1_o.cause       = s1_tlb_fault ? s1_tlb_cause : s1_q.cause;
   end
 
   // Write-permission prefetch, skipped for a repeat of the last line
-  assign s1_line      = {dtlb_rsp_i.ppn, s1_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};
+  assign s1_line      = {s1_tlb_ppn, s1_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};
   assign s1_pf_repeat = pf_line_valid_q && (s1_line == pf_line_q);
   assign s1_pf        = s1_live && s1_tlb_hit && l1d_online_i && !s1_pf_repeat;
 
@@ -221,7 +214,7 @@ module hw_lsu_st_pipe
       s2_q.valid      <= s1_live && s1_tlb_hit;
       s2_q.sq_ptr     <= s1_q.sq_ptr;
       s2_q.lq_tail    <= s1_q.lq_tail;
-      s2_q.dw_addr    <= {dtlb_rsp_i.ppn, s1_q.offset[PAGE_OFS_W-1:DWORD_OFS_W]};
+      s2_q.dw_addr    <= {s1_tlb_ppn, s1_q.offset[PAGE_OFS_W-1:DWORD_OFS_W]};
       s2_q.mask       <= s1_q.mask;
       s2_q.ssit_idx   <= s1_q.ssit_idx;
       pf_valid_q      <= s1_pf;
@@ -235,8 +228,6 @@ module hw_lsu_st_pipe
       pf_line_q <= s1_line;
     end
   end
-
-  assign s2_flush = flush_valid_i && rob_killed(s2_rob_id_q, flush_rob_id_i, rob_head_id_i);
 
   always_comb begin
     search_o       = s2_q;
@@ -262,8 +253,6 @@ module hw_lsu_st_pipe
   always_ff @(posedge clk_i) begin
     s3_rob_id_q <= s2_rob_id_q;
   end
-
-  assign s3_flush = flush_valid_i && rob_killed(s3_rob_id_q, flush_rob_id_i, rob_head_id_i);
 
   assign s3_o.valid  = s3_q.valid && !s3_flush;
   assign s3_o.sq_ptr = s3_q.sq_ptr;
