@@ -198,3 +198,16 @@ Microarchitecture Specification*.
      - An SC with ``aq`` is a barrier, and holds younger loads until its
        response, success or failure. Section "Memory order".
      - ``dv test review_sc_aq``
+   * - DR-21
+     - The violation search squashed a load in L2 that parked in L3 for a
+       reason found only there (store data not written, partial SQ or CSB
+       overlap, MSHRs busy, a barrier), and an LR or split load parked for
+       the ROB head. Each such squash cost a full flush, and when the parking
+       load was the oldest match it also hid the next-oldest violator.
+     - Medium (target 3)
+     - LRs and split loads leave the search. The loads in L2 and L3 are kept
+       apart from the LQ candidates until S3, where a pass that took no data
+       is dropped before the oldest candidate is chosen. Section "Violations
+       and recovery".
+     - Not yet covered (directed test per park reason, squash count against
+       the reference model)

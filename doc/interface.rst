@@ -255,7 +255,10 @@ wakeup.
 load, inclusive, because the load may have read a stale value. The ROB must
 issue that flush before it retires the load, unless an older flush has killed
 the load already. The LSU shows at most one request a cycle, always the oldest
-load found in that cycle.
+load found in that cycle. The request is decided in the cycle in which it is
+shown, from the L1D load response and the flush of that cycle, so
+``replay_valid_o`` and ``replay_rob_id_o`` are not driven from flops. A
+request never names a load that the flush of the same cycle kills.
 
 ``head_busy_o`` is high while an atomic operation at the ROB head has been or
 may be performed by the L1D and has not yet retired. It rises one cycle before

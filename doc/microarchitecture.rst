@@ -551,12 +551,13 @@ they sampled the SQ before the store's address was visible and are not yet
 recorded. Entries that retire or are killed in the same cycle are not
 candidates.
 
-A load that will search the SQ again is left out, because its next search
-finds the store. These are the loads in L2 for which the forwarding unit has
-already decided on a wait (``WAIT_DEP``, ``WAIT_ADDR`` or an older split
-store), and the loads in L3 or L4 whose outcome is a park for a replay. An L3
-outcome is reported early for this (``l3_park_o``) without the L1D response,
-so a load that the L1D will refuse stays a candidate until L4.
+Only a load that may have taken data can violate. An LR or a split load runs
+only at the ROB head, after every older store has committed, so neither is a
+candidate. A load that will search the SQ again is left out, because its next
+search finds the store. These are the loads in L2 for which the forwarding
+unit has already decided on a wait (``WAIT_DEP``, ``WAIT_ADDR`` or an older
+split store), and the loads in L4 whose outcome is anything but done or
+``WAIT_MISS``.
 
 The search-finished flag is set at the end of L2 for a translated load. It is
 cleared only when the load will pass through a pipe again, which is when it
@@ -568,12 +569,34 @@ are therefore all covered.
 7.2 Oldest violator
 -------------------
 
-The matches of both store pipes and the invalidation squashes of Section 9.2
-form one candidate vector, from which the oldest entry is picked in the S2
-cycle. Its ROB id and both SSIT indices are registered and shown as the replay
-request in S3, two cycles after the store address is written. A store's
-completion is shown no earlier than S5, from a registered pick made after its
-S3 mark, so the ROB cannot retire the violating load first.
+The outcome of a load in L2 or L3 is not known in S2, so the matches are
+split into the five candidates of the table below. Each is registered at the
+end of S2 with its ROB id, both SSIT indices and its age order against the
+others, and is dropped in S3 on the condition given.
+
+================ ============================ ============================
+Candidate        Source in S2                 Dropped in S3 when
+================ ============================ ============================
+LQ               oldest matching entry not in never
+                 L3, or invalidation squash
+                 of Section 9.2
+L2 of pipe *p*   the load in L2 of the pipe   its L3 pass takes no data
+                                              (``l3_park_o``)
+L3 of pipe *p*   the LQ entry in L3 of the    its L4 outcome is neither
+                 pipe                         done nor ``WAIT_MISS``
+================ ============================ ============================
+
+An L3 pass takes no data when it parks for a replay or for the ROB head,
+including a request that the L1D refuses and a hit or miss dropped by an
+invalidation. A candidate whose ROB id is killed by the flush of the S3 cycle
+is dropped as well. The oldest remaining candidate is shown as the replay
+request in S3, two cycles after the store address is written, so a parking
+load that was the oldest match no longer hides the next-oldest violator.
+When both store pipes match the chosen load, the younger store trains the
+predictor. The request depends on the L1D response and the flush of the S3
+cycle and is therefore not driven from a flop. A store's completion is shown
+no earlier than S5, from a registered pick made after its S3 mark, so the ROB
+cannot retire the violating load first.
 
 7.3 Flush and walk-back
 -----------------------

@@ -580,7 +580,7 @@ package hw_lsu_pkg;
     logic [1:0][3:0] replay_reason;  // wait reason of each pipe's park, WAIT_NONE when none
   } lsu_events_t;
 
-  // Load pipe L3: a pass that will park and search the SQ again on its replay
+  // Load pipe L3: a pass that takes no data and parks for a replay or for the ROB head
   typedef struct packed {
     logic    valid;
     lq_ptr_t lq_ptr;

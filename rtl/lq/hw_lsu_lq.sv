@@ -328,15 +328,11 @@ module hw_lsu_lq
     end
   end
 
-  // Passes in L3 and L4 that park for a replay and search the SQ again
+  // Passes in L4 that took no data
   always_comb begin
     park = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (l3_park_i[p].valid) begin
-        park[l3_park_i[p].lq_ptr.idx] = 1'b1;
-      end
-      if (l4_i[p].valid && !l4_i[p].done && !l4_i[p].exc
-          && !(l4_i[p].wait_reason inside {WAIT_MISS, WAIT_HEAD})) begin
+      if (l4_i[p].valid && !l4_i[p].done && (l4_i[p].wait_reason != WAIT_MISS)) begin
         park[l4_i[p].lq_ptr.idx] = 1'b1;
       end
     end
@@ -355,34 +351,40 @@ module hw_lsu_lq
   hw_lsu_lq_search #(
       .MemModel(MemModel)
   ) u_search (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .head_i     (head_q),
-      .age_i      (age),
-      .valid_i    (valid_q),
-      .searched_i (searched_q),
-      .load_i     (load_vec),
-      .done_i     (done_q | done_now),
-      .mark_i     (mark_q),
-      .leave_i    (kill | retire),
-      .rob_head_i (rob_head),
-      .dw_i       (entry_dw),
-      .mask_i     (mask_q),
-      .fwd_valid_i(fwd_valid_q),
-      .fwd_sq_i   (fwd_sq_q),
-      .rob_id_i   (rob_id_q),
-      .ssit_idx_i (ssit_idx_q),
-      .sq_head_i  (sq_head_i),
-      .st_search_i(st_search_i),
-      .l2_i       (l2_i),
-      .l2_wait_i  (l2_wait_i),
-      .park_i     (park),
-      .late_i     (late_load),
-      .late_idx_i (late_idx),
-      .inv_valid_i(inv_valid_i),
-      .inv_line_i (inv_line_i),
-      .inval_hit_o(inval_hit),
-      .squash_o   (squash_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .head_i        (head_q),
+      .age_i         (age),
+      .valid_i       (valid_q),
+      .searched_i    (searched_q),
+      .load_i        (load_vec),
+      .split_i       (split_q),
+      .done_i        (done_q | done_now),
+      .mark_i        (mark_q),
+      .leave_i       (kill | retire),
+      .rob_head_i    (rob_head),
+      .dw_i          (entry_dw),
+      .mask_i        (mask_q),
+      .fwd_valid_i   (fwd_valid_q),
+      .fwd_sq_i      (fwd_sq_q),
+      .rob_id_i      (rob_id_q),
+      .ssit_idx_i    (ssit_idx_q),
+      .rob_head_id_i (rob_head_id_i),
+      .flush_valid_i (flush_valid_i),
+      .flush_rob_id_i(flush_rob_id_i),
+      .sq_head_i     (sq_head_i),
+      .st_search_i   (st_search_i),
+      .l2_i          (l2_i),
+      .l2_wait_i     (l2_wait_i),
+      .park_i        (park),
+      .l3_park_i     (l3_park_i),
+      .l4_i          (l4_i),
+      .late_i        (late_load),
+      .late_idx_i    (late_idx),
+      .inv_valid_i   (inv_valid_i),
+      .inv_line_i    (inv_line_i),
+      .inval_hit_o   (inval_hit),
+      .squash_o      (squash_o)
   );
 
   // ===========================================================================

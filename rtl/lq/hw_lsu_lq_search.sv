@@ -18,6 +18,7 @@ module hw_lsu_lq_search
     input logic       [LQ_DEPTH-1:0]             valid_i,
     input logic       [LQ_DEPTH-1:0]             searched_i,
     input logic       [LQ_DEPTH-1:0]             load_i,
+    input logic       [LQ_DEPTH-1:0]             split_i,
     input logic       [LQ_DEPTH-1:0]             done_i,
     input logic       [LQ_DEPTH-1:0]             mark_i,
     input logic       [LQ_DEPTH-1:0]             leave_i,
@@ -29,6 +30,11 @@ module hw_lsu_lq_search
     input rob_id_t    [LQ_DEPTH-1:0]             rob_id_i,
     input ssit_idx_t  [LQ_DEPTH-1:0]             ssit_idx_i,
 
+    // ROB
+    input rob_id_t rob_head_id_i,
+    input logic    flush_valid_i,
+    input rob_id_t flush_rob_id_i,
+
     // Searches
     input sq_ptr_t                   sq_head_i,
     input st_search_t [ST_PIPES-1:0] st_search_i,
@@ -36,9 +42,11 @@ module hw_lsu_lq_search
     input logic                      inv_valid_i,
     input line_addr_t                inv_line_i,
 
-    // Loads that will search the SQ again
-    input logic [LD_PIPES-1:0] l2_wait_i,
-    input logic [LQ_DEPTH-1:0] park_i,
+    // Loads that will search the SQ again or take no data in this pass
+    input logic     [LD_PIPES-1:0] l2_wait_i,
+    input logic     [LQ_DEPTH-1:0] park_i,
+    input ld_park_t [LD_PIPES-1:0] l3_park_i,
+    input ld_l4_t   [LD_PIPES-1:0] l4_i,
 
     // Result taken for the late port
     input logic    late_i,
@@ -60,10 +68,18 @@ module hw_lsu_lq_search
   endfunction
 
   dw_addr_t [LD_PIPES-1:0] l2_dw;
+  lq_age_t  [LD_PIPES-1:0] l2_age;
+  lq_age_t  [ST_PIPES-1:0] first_age;
+  sq_age_t  [ST_PIPES-1:0] store_age;
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      l2_dw[p] = {l2_i[p].ppn, l2_i[p].offset[PAGE_OFS_W-1:DWORD_OFS_W]};
+      l2_dw[p]  = {l2_i[p].ppn, l2_i[p].offset[PAGE_OFS_W-1:DWORD_OFS_W]};
+      l2_age[p] = lq_age(l2_i[p].lq_ptr, head_i);
+    end
+    for (int q = 0; q < ST_PIPES; q++) begin
+      first_age[q] = lq_age(st_search_i[q].lq_tail, head_i);
+      store_age[q] = sq_age(st_search_i[q].sq_ptr, sq_head_i);
     end
   end
 
@@ -71,8 +87,16 @@ module hw_lsu_lq_search
   // Store violation search
   // ===========================================================================
 
-  entry_vec_t [ST_PIPES-1:0] violation;
-  sq_age_t    [LQ_DEPTH-1:0] fwd_age;
+  // Loads in L2 and L3 are kept apart from the LQ candidates until S3, where a
+  // pass that took no data is dropped and the next-oldest candidate wins
+  entry_vec_t [ST_PIPES-1:0]               violation;
+  logic       [LD_PIPES-1:0][ST_PIPES-1:0] l2_hit;
+  logic       [LD_PIPES-1:0][ST_PIPES-1:0] l3_hit;
+  sq_age_t    [LQ_DEPTH-1:0]               fwd_age;
+  logic       [LD_PIPES-1:0]               l3_valid_q;
+  lq_ptr_t    [LD_PIPES-1:0]               l3_ptr_q;
+  entry_vec_t [LD_PIPES-1:0]               l3_entry;
+  entry_vec_t                              in_l3;
 
   // A store that has left the SQ is older than every store still searching
   always_comb begin
@@ -81,43 +105,59 @@ module hw_lsu_lq_search
     end
   end
 
+  // Loads in L3, which passed L2 in the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l3_valid_q <= '0;
+      l3_ptr_q   <= '0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        l3_valid_q[p] <= l2_i[p].valid;
+        l3_ptr_q[p]   <= l2_i[p].lq_ptr;
+      end
+    end
+  end
+
+  always_comb begin
+    in_l3 = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      l3_entry[p] = '0;
+      l3_entry[p][l3_ptr_q[p].idx] = l3_valid_q[p];
+      in_l3 |= l3_entry[p];
+    end
+  end
+
   for (genvar q = 0; q < ST_PIPES; q++) begin : g_store
-    lq_age_t    first_age;
-    sq_age_t    store_age;
     entry_vec_t entry_hit;
-    entry_vec_t pipe_hit;
 
-    assign first_age = lq_age(st_search_i[q].lq_tail, head_i);
-    assign store_age = sq_age(st_search_i[q].sq_ptr, sq_head_i);
-
-    // Loads that forwarded from this store or a younger one read the right data, and
-    // loads that park for a replay will find the address in their next search
+    // Loads that forwarded from this store or a younger one read the right data. LRs and
+    // split loads run only at the ROB head, and loads that park for a replay will find the
+    // address in their next search.
     always_comb begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        entry_hit[i] = valid_i[i] && searched_i[i] && !park_i[i]
-                    && (age_i[i] >= first_age)
+        entry_hit[i] = st_search_i[q].valid && valid_i[i] && searched_i[i] && load_i[i]
+                    && !split_i[i] && !park_i[i] && !leave_i[i]
+                    && (age_i[i] >= first_age[q])
                     && (dw_i[i] == st_search_i[q].dw_addr)
                     && overlap(mask_i[i], st_search_i[q].mask) &&
-            !(fwd_valid_i[i] && (fwd_age[i] < sq_age_t'(SQ_DEPTH)) && (fwd_age[i] >= store_age));
+            !(fwd_valid_i[i] && (fwd_age[i] < sq_age_t'(SQ_DEPTH)) && (fwd_age[i] >= store_age[q]));
       end
     end
 
     // Loads in L2 sampled the SQ before this address was written. Those that will
     // wait anyway are left to their next search.
     always_comb begin
-      pipe_hit = '0;
       for (int p = 0; p < LD_PIPES; p++) begin
-        if (l2_i[p].valid && l2_i[p].translated && !l2_wait_i[p] && (lq_age(
-                l2_i[p].lq_ptr, head_i
-            ) >= first_age) && (l2_dw[p] == st_search_i[q].dw_addr) && overlap(
-                l2_i[p].mask, st_search_i[q].mask
-            )) begin
-          pipe_hit[l2_i[p].lq_ptr.idx] = 1'b1;
-        end
+        l2_hit[p][q] = st_search_i[q].valid && l2_i[p].valid && l2_i[p].translated
+                    && !l2_wait_i[p]
+                    && (l2_age[p] >= first_age[q])
+                    && (l2_dw[p] == st_search_i[q].dw_addr)
+                    && overlap(l2_i[p].mask, st_search_i[q].mask);
+        l3_hit[p][q] = (entry_hit & l3_entry[p]) != '0;
       end
     end
 
-    assign violation[q] = st_search_i[q].valid ? (entry_hit | pipe_hit) & ~leave_i : '0;
+    assign violation[q] = entry_hit & ~in_l3;
   end
 
   // ===========================================================================
@@ -194,19 +234,47 @@ module hw_lsu_lq_search
   end
 
   // ===========================================================================
-  // Oldest squash
+  // S2: oldest LQ candidate and the pipe candidates
   // ===========================================================================
 
-  entry_vec_t                candidate;
-  entry_vec_t                any_violation;
-  logic       [         0:0] pick_valid;
-  entry_vec_t [         0:0] pick;
-  lq_ptr_t    [         0:0] pick_ptr;
-  logic                      unused_ptr;
-  logic       [ST_PIPES-1:0] store_hit;
-  logic                      second_store;
-  lq_squash_t                squash_d;
-  lq_squash_t                squash_q;
+  // Candidate 0 comes from the LQ, then one per pipe for its L2 load and one per
+  // pipe for its L3 load
+  localparam int unsigned CANDS = 1 + 2 * LD_PIPES;
+
+  typedef struct packed {
+    logic      valid;
+    lq_idx_t   idx;
+    logic      violation;
+    ssit_idx_t store_idx;
+  } cand_t;
+
+  typedef struct packed {
+    logic       valid;
+    rob_id_t    rob_id;
+    logic       violation;
+    ssp_train_t train;
+  } cand_out_t;
+
+  entry_vec_t                           candidate;
+  entry_vec_t                           any_violation;
+  logic       [         0:0]            pick_valid;
+  entry_vec_t [         0:0]            pick;
+  lq_ptr_t    [         0:0]            pick_ptr;
+  logic       [ST_PIPES-1:0]            store_hit;
+  logic                                 second_younger;
+  cand_t      [   CANDS-1:0]            cand;
+  lq_age_t    [   CANDS-1:0]            cand_age;
+  cand_out_t  [   CANDS-1:0]            cand_d;
+  cand_out_t  [   CANDS-1:0]            cand_q;
+  logic       [   CANDS-1:0][CANDS-1:0] older_d;
+  logic       [   CANDS-1:0][CANDS-1:0] older_q;
+  lq_idx_t    [   CANDS-1:0]            cand_idx_q;
+
+  // Training uses the younger store when both pipes hit the load
+  function automatic ssit_idx_t train_store(logic [ST_PIPES-1:0] hit);
+    train_store = (hit[1] && (!hit[0] || second_younger)) ? st_search_i[1].ssit_idx :
+                                                           st_search_i[0].ssit_idx;
+  endfunction
 
   always_comb begin
     any_violation = '0;
@@ -230,40 +298,129 @@ module hw_lsu_lq_search
       .ptr_o       (pick_ptr)
   );
 
-  assign unused_ptr = ^pick_ptr;
+  assign second_younger = store_age[1] > store_age[0];
 
-  // Train with the younger store when both pipes hit the chosen load
   always_comb begin
     for (int q = 0; q < ST_PIPES; q++) begin
       store_hit[q] = (violation[q] & pick[0]) != '0;
     end
-    second_store = store_hit[1] && (!store_hit[0] || (sq_age(st_search_i[1].sq_ptr, sq_head_i) >
-                                                      sq_age(st_search_i[0].sq_ptr, sq_head_i)));
+
+    cand[0].valid     = pick_valid[0];
+    cand[0].idx       = pick_ptr[0].idx;
+    cand[0].violation = (any_violation & pick[0]) != '0;
+    cand[0].store_idx = train_store(store_hit);
+    cand_age[0]       = lq_age(pick_ptr[0], head_i);
+
+    for (int p = 0; p < LD_PIPES; p++) begin
+      cand[1+p].valid = l2_hit[p] != '0;
+      cand[1+p].idx = l2_i[p].lq_ptr.idx;
+      cand[1+p].violation = 1'b1;
+      cand[1+p].store_idx = train_store(l2_hit[p]);
+      cand_age[1+p] = l2_age[p];
+
+      cand[1+LD_PIPES+p].valid = l3_hit[p] != '0;
+      cand[1+LD_PIPES+p].idx = l3_ptr_q[p].idx;
+      cand[1+LD_PIPES+p].violation = 1'b1;
+      cand[1+LD_PIPES+p].store_idx = train_store(l3_hit[p]);
+      cand_age[1+LD_PIPES+p] = lq_age(l3_ptr_q[p], head_i);
+    end
   end
 
-  // One-hot read of the chosen entry, which avoids encoding the pick first
+  // The LQ candidate is read one-hot, which avoids encoding the pick first
   always_comb begin
-    squash_d                 = '0;
-    squash_d.valid           = pick_valid[0];
-    squash_d.violation       = (any_violation & pick[0]) != '0;
-    squash_d.train.store_idx = second_store ? st_search_i[1].ssit_idx : st_search_i[0].ssit_idx;
+    cand_d[0]                 = '0;
+    cand_d[0].valid           = cand[0].valid;
+    cand_d[0].violation       = cand[0].violation;
+    cand_d[0].train.store_idx = cand[0].store_idx;
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (pick[0][i]) begin
-        squash_d.rob_id |= rob_id_i[i];
-        squash_d.train.load_idx |= ssit_idx_i[i];
+        cand_d[0].rob_id |= rob_id_i[i];
+        cand_d[0].train.load_idx |= ssit_idx_i[i];
+      end
+    end
+
+    for (int c = 1; c < CANDS; c++) begin
+      cand_d[c].valid           = cand[c].valid;
+      cand_d[c].rob_id          = rob_id_i[cand[c].idx];
+      cand_d[c].violation       = cand[c].violation;
+      cand_d[c].train.load_idx  = ssit_idx_i[cand[c].idx];
+      cand_d[c].train.store_idx = cand[c].store_idx;
+    end
+  end
+
+  // Age order of every pair, so that S3 only masks and selects
+  always_comb begin
+    for (int c = 0; c < CANDS; c++) begin
+      for (int d = 0; d < CANDS; d++) begin
+        older_d[c][d] = cand_age[c] < cand_age[d];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      squash_q <= '0;
+      cand_q  <= '0;
+      older_q <= '0;
     end else begin
-      squash_q <= squash_d;
+      cand_q  <= cand_d;
+      older_q <= older_d;
     end
   end
 
-  assign squash_o = squash_q;
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < CANDS; c++) begin
+      cand_idx_q[c] <= cand[c].idx;
+    end
+  end
+
+  // ===========================================================================
+  // S3: drop passes without data and report the oldest
+  // ===========================================================================
+
+  // The L2 candidates are in L3 now and the L3 candidates in L4. A pass that
+  // parks or waits for the ROB head took no data and searches again or runs at
+  // the head. A candidate that a flush kills in this cycle needs no request.
+  logic [CANDS-1:0] cand_valid;
+  logic [CANDS-1:0] took_data;
+  logic [CANDS-1:0] keep;
+  logic [CANDS-1:0] win;
+
+  always_comb begin
+    took_data[0] = 1'b1;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      took_data[1+p] = !l3_park_i[p].valid;
+      took_data[1+LD_PIPES+p] = l4_i[p].valid
+                                && (l4_i[p].done || (l4_i[p].wait_reason == WAIT_MISS));
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CANDS; c++) begin
+      cand_valid[c] = cand_q[c].valid;
+      keep[c] = cand_valid[c] && took_data[c] &&
+          !(flush_valid_i && rob_killed(cand_q[c].rob_id, flush_rob_id_i, rob_head_id_i));
+    end
+    for (int c = 0; c < CANDS; c++) begin
+      win[c] = keep[c];
+      for (int d = 0; d < CANDS; d++) begin
+        if ((d != c) && keep[d] && !older_q[c][d]) begin
+          win[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    squash_o       = '0;
+    squash_o.valid = keep != '0;
+    for (int c = 0; c < CANDS; c++) begin
+      if (win[c]) begin
+        squash_o.rob_id |= cand_q[c].rob_id;
+        squash_o.violation |= cand_q[c].violation;
+        squash_o.train |= cand_q[c].train;
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -274,11 +431,23 @@ module hw_lsu_lq_search
   `HW_ASSERT_NEVER(a_squash_rob_head, |(inval_squash & rob_head_i))
   `HW_ASSERT(a_squash_kind, squash_o.valid || !squash_o.violation)
   `HW_ASSERT_NEVER(a_violation_parked, |(any_violation & park_i))
+  `HW_ASSERT_NEVER(a_violation_in_l3, |(any_violation & in_l3))
+  `HW_ASSERT_ONEHOT0(a_one_winner, win)
+  `HW_ASSERT(a_winner_if_kept, (keep != '0) |-> (win != '0))
 
   // A pass in L2 is not yet recorded as searched, so only its pipe compare
-  // needs the wait mask
-  for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_l2
+  // needs the wait mask. Each pipe candidate meets its own pass one stage on.
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_pipe
     `HW_ASSERT_NEVER(a_l2_searched, l2_i[p].valid && searched_i[l2_i[p].lq_ptr.idx])
+    `HW_ASSERT(
+        a_l3_candidate_pass,
+        cand_q[1+p].valid && l3_park_i[p].valid |-> (l3_park_i[p].lq_ptr.idx == cand_idx_q[1+p]))
+    `HW_ASSERT(a_l4_candidate_pass,
+               cand_q[1+LD_PIPES+p].valid && l4_i[p].valid
+               |-> (l4_i[p].lq_ptr.idx == cand_idx_q[1+LD_PIPES+p]))
   end
+
+  `HW_COVER(c_candidate_dropped, (keep != '0) && (cand_valid != keep))
+  `HW_COVER(c_pipe_candidate_wins, (win[0] == 1'b0) && (win != '0))
 
 endmodule

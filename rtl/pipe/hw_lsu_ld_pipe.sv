@@ -170,7 +170,7 @@ module hw_lsu_ld_pipe
   xdata_t     l3_dword;
   xdata_t     l3_data;
   ld_l4_t     l3_result;
-  logic       l3_replay;
+  logic       l3_take;
 
   // L4
   ld_l4_t     l4_q;
@@ -468,15 +468,11 @@ module hw_lsu_ld_pipe
     l3_result.split       = l3_q.split;
   end
 
-  // A pass that parks for a replay searches the SQ again, so the LQ leaves it out of this
-  // cycle's violation search. The late L1D response is not used, to keep it off the LQ pick,
-  // and a refused request stays a candidate until L4.
-  assign l3_replay = !l3_q.exc && !l3_q.split && (l3_q.op != OP_LR)
-                     && (l3_tlb_miss_q || l3_barrier_q || (fwd_result_i.kind == FWD_WAIT)
-                         || (l3_inval && !l3_at_head)
-                         || ((fwd_result_i.kind == FWD_NONE) && !l3_rsp_due_q));
+  // A pass that takes no data in L3 either searches the SQ again on its replay or runs at the
+  // ROB head, so the violation search drops it in S3
+  assign l3_take = !l3_drop && (l3_done || (l3_reason == WAIT_MISS));
 
-  assign l3_park_o.valid  = l3_valid_q && !l3_flush && l3_replay;
+  assign l3_park_o.valid  = l3_valid_q && !l3_flush && !l3_take;
   assign l3_park_o.lq_ptr = l3_q.lq_ptr;
 
   // ===========================================================================
@@ -545,10 +541,9 @@ module hw_lsu_ld_pipe
   `HW_ASSERT_NEVER(a_wb_and_cancel, wb_valid_o && cancel_valid_o)
   `HW_ASSERT(a_done_written_back, l4_o.valid && l4_o.done |-> wb_valid_o)
   `HW_ASSERT(a_done_no_exc, l4_o.valid && l4_o.done |-> !l4_o.exc && !l4_o.split)
-  `HW_ASSERT(a_park_is_replay,
-             l3_park_o.valid |-> l3_result.valid && !l3_result.done && !l3_result.exc
-                                 && (l3_result.wait_reason != WAIT_MISS)
-                                 && (l3_result.wait_reason != WAIT_HEAD))
+  `HW_ASSERT(a_park_without_data,
+             l3_park_o.valid == (l3_result.valid && !l3_result.done
+                                 && (l3_result.wait_reason != WAIT_MISS)))
   `HW_ASSERT_KNOWN(a_valids_known, {dtlb_req_valid_o, l1d_req_valid_o, l1d_tag_valid_o,
                                     wake_valid_o, wb_valid_o, cancel_valid_o, l4_o.valid})
 
