@@ -211,3 +211,11 @@ Microarchitecture Specification*.
        and recovery".
      - Not yet covered (directed test per park reason, squash count against
        the reference model)
+   * - DR-22
+     - A load younger than a barrier sent its L1D request, which was then
+       killed in L2. Held loads used L1D request slots, and a load replayed
+       again and again behind a long fence kept doing so.
+     - Low
+     - The barrier compare is made in L0 and a held load sends no request.
+       Section "Memory order".
+     - Not yet covered (count of killed requests while a barrier is active)

@@ -311,7 +311,11 @@ busy) owes nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed.
 ``l1d_idle_i`` is high when no request of this LSU is outstanding in the L1D:
 no miss data, write done or atomic response owed.
 
-The LSU never sends a request whose ID has miss data still owed.
+The LSU never sends a request whose ID has miss data still owed, and never
+one for a load that is younger than an incomplete barrier (an older FENCE
+with R in its successor set, FENCE.TSO or FENCE.I, an LR, SC or AMO with
+``aq``, and in the RVTSO build every LR, SC and AMO). A request is killed
+only after a DTLB miss or fault or a flush of the load.
 
 4.3 L1D miss data
 -----------------

@@ -164,10 +164,10 @@ Stage Work
 L0    Select the LQ replay if one is offered, otherwise the scheduler issue.
       Read the entry's fields from the LQ. AGU, or the page and offset kept
       in the entry for a replay. Split check and the misalignment check of
-      an LR.
+      an LR. Barrier compare.
 L1    DTLB lookup unless the entry is translated. L1D request with the page
       offset and the LQ index as ID. Search stage 1 in the SQ and the CSB.
-      Barrier compare. Seen bits start.
+      Seen bits start.
 L2    Physical page and kill to the L1D. Search stage 2. Speculative wakeup.
       For a translated load the physical address and byte mask are written
       to the LQ entry at the end of the stage, and the entry's
@@ -176,10 +176,10 @@ L3    L1D response and forwarding result. Outcome chosen.
 L4    Writeback or cancel from flops. Outcome written to the LQ entry.
 ===== ========================================================================
 
-The L1D request is made only for a load (not an LR) that is not split, while
-the L1D is online and the response-owed bit of the load's index is clear. It
-is killed in L2 when, in L1, the lookup missed or faulted, the load was
-flushed, or the load was found younger than the barrier. The wakeup in L2 is
+The L1D request is made only for a load (not an LR) that is not split and not
+younger than the barrier, while the L1D is online and the response-owed bit
+of the load's index is clear. It is killed in L2 when, in L1, the lookup
+missed or faulted or the load was flushed. The wakeup in L2 is
 raised for a load that reached L2 translated without a fault, is neither
 split nor an LR, and is not held by the barrier. Every load woken in L2 that
 does not write back in L4 shows a cancel in L4, including a load that a flush
@@ -725,9 +725,12 @@ cleared in both builds (Section 9.5).
 Each LQ entry records at allocation whether it is a barrier. A barrier is a
 FENCE whose successor set contains R, a FENCE.TSO, a FENCE.I, and an LR, SC or
 AMO with ``aq``. In the RVTSO build every LR, SC and AMO is a barrier. The LQ
-registers its oldest barrier that is not done, and a load that is younger
-than it in L1 has its L1D request killed, raises no wakeup and parks with
-``WAIT_BARRIER``. A barrier is done when the ordering unit finishes it, which
+registers its oldest barrier that is not done. A load that is younger than
+it in L0 sends no L1D request, so it takes no L1D cycle and no MSHR, raises no
+wakeup and parks with ``WAIT_BARRIER``. Every barrier older than a load is
+allocated with or before it and is shown by the register from the second
+cycle after allocation, which is no later than the load's first L0, so the
+compare in L0 misses no barrier. A barrier is done when the ordering unit finishes it, which
 for an SC is at its result whether it succeeded or failed.
 
 9.4 Operations at the ROB head

@@ -101,6 +101,9 @@ module hw_lsu_ld_pipe
   logic       l0_kill;
   logic       l0_live;
   logic       l0_search;
+  lq_dist_t   l0_age;
+  lq_dist_t   barrier_age;
+  logic       l0_barrier;
   vaddr_t     agu_offset;
   vaddr_t     agu_addr;
   page_ofs_t  l0_offset;
@@ -126,9 +129,7 @@ module hw_lsu_ld_pipe
   logic       l1_tlb_hit;
   exc_cause_e l1_tlb_cause;
   ppn_t       l1_tlb_ppn;
-  lq_dist_t   l1_age;
-  lq_dist_t   barrier_age;
-  logic       l1_barrier;
+  logic       l1_barrier_q;
   logic       l1_wake;
   ld_ctx_t    l1_ctx;
 
@@ -237,6 +238,12 @@ module hw_lsu_ld_pipe
   assign l0_live   = l0_valid && !l0_kill;
   assign l0_search = (lq_rd_i.op == OP_LOAD) && !l0_ctx.split;
 
+  // Held behind an older barrier. The barrier pointer is known before L1, so a held load
+  // sends no L1D request and takes no MSHR.
+  assign l0_age      = lq_age(lq_rd_ptr_o, lq_head_i);
+  assign barrier_age = lq_age(barrier_i.lq_ptr, lq_head_i);
+  assign l0_barrier  = barrier_i.valid && (l0_age > barrier_age);
+
   // ===========================================================================
   // L1 DTLB, L1D request and search stage 1
   // ===========================================================================
@@ -248,12 +255,15 @@ module hw_lsu_ld_pipe
       l1_l1d_req_q <= 1'b0;
       l1_search_q  <= 1'b0;
       l1_offline_q <= 1'b0;
+      l1_barrier_q <= 1'b0;
     end else begin
       l1_valid_q   <= l0_live;
       l1_tlb_req_q <= l0_live && !l0_ctx.translated && !l0_ctx.exc;
-      l1_l1d_req_q <= l0_live && l0_search && l1d_online_i && !owed_i[lq_rd_ptr_o.idx];
+      l1_l1d_req_q <= l0_live && l0_search && l1d_online_i && !owed_i[lq_rd_ptr_o.idx]
+                      && !l0_barrier;
       l1_search_q  <= l0_live && l0_search;
       l1_offline_q <= !l1d_online_i;
+      l1_barrier_q <= l0_barrier;
     end
   end
 
@@ -297,11 +307,6 @@ module hw_lsu_ld_pipe
     end
   end
 
-  // Held behind an older barrier
-  assign l1_age      = lq_age(l1_q.lq_ptr, lq_head_i);
-  assign barrier_age = lq_age(barrier_i.lq_ptr, lq_head_i);
-  assign l1_barrier  = barrier_i.valid && (l1_age > barrier_age);
-
   // L1D request
   assign l1d_req_valid_o  = l1_l1d_req_q;
   assign l1d_req_o.id     = l1_q.lq_ptr.idx;
@@ -321,7 +326,7 @@ module hw_lsu_ld_pipe
 
   // Loads that can still write back in L4
   assign l1_wake = l1_live && (l1_q.op == OP_LOAD) && !l1_q.split && l1_ctx.translated
-                   && !l1_ctx.exc && !l1_barrier;
+                   && !l1_ctx.exc && !l1_barrier_q;
 
   // Wake events seen from L1 on
   assign seen_now = '{refill: dtlb_refill_i, mshr_free: mshr_free_i, st_addr: st_addr_pulse_i};
@@ -343,10 +348,10 @@ module hw_lsu_ld_pipe
     end else begin
       l2_valid_q    <= l1_live;
       l2_tag_q      <= l1_l1d_req_q;
-      l2_kill_q     <= l1_flush || l1_tlb_miss || l1_tlb_fault || l1_barrier;
+      l2_kill_q     <= l1_flush || l1_tlb_miss || l1_tlb_fault;
       l2_wake_q     <= l1_wake;
       l2_tlb_miss_q <= l1_tlb_miss;
-      l2_barrier_q  <= l1_barrier;
+      l2_barrier_q  <= l1_barrier_q;
       l2_offline_q  <= l1_offline_q;
       l2_seen_q     <= seen_now;
     end
@@ -530,9 +535,18 @@ module hw_lsu_ld_pipe
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+  // An older barrier seen in L1 was already seen in L0
+  logic l1_behind_barrier;
+
+  assign l1_behind_barrier = barrier_i.valid
+                             && (lq_age(l1_q.lq_ptr, lq_head_i) > barrier_age);
+`endif
+
   `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
   `HW_ASSERT(a_l1_op, l1_valid_q |-> (l1_q.op == OP_LOAD) || (l1_q.op == OP_LR))
   `HW_ASSERT(a_request_not_owed, l1d_req_valid_o |-> !owed_i[l1d_req_o.id] && l1d_online_i)
+  `HW_ASSERT_NEVER(a_request_behind_barrier, l1d_req_valid_o && l1_behind_barrier)
   `HW_ASSERT(a_tag_after_request, l1d_req_valid_o |=> l1d_tag_valid_o)
   `HW_ASSERT(a_request_before_tag, l1d_tag_valid_o |-> $past(l1d_req_valid_o))
   `HW_ASSERT(a_response_when_due, l1d_online_i |-> (l1d_rsp_valid_i == l3_rsp_due_q))
