@@ -219,3 +219,12 @@ Microarchitecture Specification*.
      - The barrier compare is made in L0 and a held load sends no request.
        Section "Memory order".
      - Not yet covered (count of killed requests while a barrier is active)
+   * - DR-23
+     - The rule for when a DTLB request may be raised was not written down,
+       so a request for a pipe slot that held no live operation could not be
+       told from a correct one, at the ports or in the pipes.
+     - Low
+     - A request is raised only for an operation issued or replayed into L0
+       or S0 in the cycle before and not killed by then. Each pipe asserts
+       it (*Interface Specification*, section "DTLB").
+     - Pipe assertion ``a_tlb_request_live``

@@ -279,6 +279,13 @@ for which the DTLB starts a walk on its own. With ``hit`` high, a fault flag
 reports a fault, and otherwise the physical page is valid. A page fault takes
 priority over an access fault.
 
+A request is raised only for a live operation. That is an operation issued
+or replayed into L0 (S0) of the same pipe in the previous cycle, from the
+scheduler or from a live LQ (SQ) entry, and not killed by the flush of that
+cycle or of the cycle before. The request is driven from a flop, so a flush
+in the request cycle itself does not withdraw it. A translated load replay
+and an LR, SC or AMO found misaligned raise no request.
+
 ``dtlb_refill_i`` is a one-cycle pulse that is sent when a walk finishes,
 successfully or with a fault. A lookup from the next cycle on sees the result.
 Every miss is followed by a refill pulse, and operations that missed are woken

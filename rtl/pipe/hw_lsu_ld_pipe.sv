@@ -545,6 +545,7 @@ module hw_lsu_ld_pipe
 
   `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
   `HW_ASSERT(a_l1_op, l1_valid_q |-> (l1_q.op == OP_LOAD) || (l1_q.op == OP_LR))
+  `HW_ASSERT(a_tlb_request_live, dtlb_req_valid_o |-> $past(l0_valid && !l0_kill))
   `HW_ASSERT(a_request_not_owed, l1d_req_valid_o |-> !owed_i[l1d_req_o.id] && l1d_online_i)
   `HW_ASSERT_NEVER(a_request_behind_barrier, l1d_req_valid_o && l1_behind_barrier)
   `HW_ASSERT(a_tag_after_request, l1d_req_valid_o |=> l1d_tag_valid_o)

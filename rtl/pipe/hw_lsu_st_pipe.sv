@@ -264,6 +264,7 @@ module hw_lsu_st_pipe
   `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
   `HW_ASSERT(a_replay_after_miss, replay_i.valid |-> sq_rd_i.tlb_wait)
   `HW_ASSERT(a_issue_op, s0_valid |-> op_has_sq(sq_rd_i.op))
+  `HW_ASSERT(a_tlb_request_live, dtlb_req_valid_o |-> $past(s0_valid && !s0_kill))
   `HW_ASSERT_NEVER(a_miss_and_exc, s1_o.valid && s1_o.tlb_miss && s1_o.exc)
   `HW_ASSERT(a_search_after_write, search_o.valid |-> $past(s1_o.valid && s1_tlb_hit))
   `HW_ASSERT(a_done_after_search, s3_o.valid |-> $past(search_o.valid))
