@@ -101,6 +101,8 @@ Module                Directory     Job
 ``hw_lsu_csb_search`` ``rtl/csb``   two-stage CSB search of one load pipe
 ``hw_lsu_ld_pipe``    ``rtl/pipe``  one load pipe, L0 to L4
 ``hw_lsu_st_pipe``    ``rtl/pipe``  one store address pipe, S0 to S3
+``hw_lsu_flush_kill`` ``rtl/pipe``  flush kill of every stage of one pipe
+``hw_lsu_dtlb_port``  ``rtl/pipe``  DTLB request and response of one pipe
 ``hw_lsu_order``      ``rtl/order`` fences, atomics, reservation and fault
                                     reports at the ROB head
 ===================== ============= ==========================================
@@ -162,10 +164,10 @@ Stage Work
 L0    Select the LQ replay if one is offered, otherwise the scheduler issue.
       Read the entry's fields from the LQ. AGU, or the page and offset kept
       in the entry for a replay. Split check and the misalignment check of
-      an LR.
+      an LR. Barrier compare.
 L1    DTLB lookup unless the entry is translated. L1D request with the page
       offset and the LQ index as ID. Search stage 1 in the SQ and the CSB.
-      Barrier compare. Seen bits start.
+      Seen bits start.
 L2    Physical page and kill to the L1D. Search stage 2. Speculative wakeup.
       For a translated load the physical address and byte mask are written
       to the LQ entry at the end of the stage, and the entry's
@@ -174,10 +176,10 @@ L3    L1D response and forwarding result. Outcome chosen.
 L4    Writeback or cancel from flops. Outcome written to the LQ entry.
 ===== ========================================================================
 
-The L1D request is made only for a load (not an LR) that is not split, while
-the L1D is online and the response-owed bit of the load's index is clear. It
-is killed in L2 when, in L1, the lookup missed or faulted, the load was
-flushed, or the load was found younger than the barrier. The wakeup in L2 is
+The L1D request is made only for a load (not an LR) that is not split and not
+younger than the barrier, while the L1D is online and the response-owed bit
+of the load's index is clear. It is killed in L2 when, in L1, the lookup
+missed or faulted or the load was flushed. The wakeup in L2 is
 raised for a load that reached L2 translated without a fault, is neither
 split nor an LR, and is not held by the barrier. Every load woken in L2 that
 does not write back in L4 shows a cancel in L4, including a load that a flush
@@ -549,12 +551,13 @@ they sampled the SQ before the store's address was visible and are not yet
 recorded. Entries that retire or are killed in the same cycle are not
 candidates.
 
-A load that will search the SQ again is left out, because its next search
-finds the store. These are the loads in L2 for which the forwarding unit has
-already decided on a wait (``WAIT_DEP``, ``WAIT_ADDR`` or an older split
-store), and the loads in L3 or L4 whose outcome is a park for a replay. An L3
-outcome is reported early for this (``l3_park_o``) without the L1D response,
-so a load that the L1D will refuse stays a candidate until L4.
+Only a load that may have taken data can violate. An LR or a split load runs
+only at the ROB head, after every older store has committed, so neither is a
+candidate. A load that will search the SQ again is left out, because its next
+search finds the store. These are the loads in L2 for which the forwarding
+unit has already decided on a wait (``WAIT_DEP``, ``WAIT_ADDR`` or an older
+split store), and the loads in L4 whose outcome is anything but done or
+``WAIT_MISS``.
 
 The search-finished flag is set at the end of L2 for a translated load. It is
 cleared only when the load will pass through a pipe again, which is when it
@@ -566,12 +569,34 @@ are therefore all covered.
 7.2 Oldest violator
 -------------------
 
-The matches of both store pipes and the invalidation squashes of Section 9.2
-form one candidate vector, from which the oldest entry is picked in the S2
-cycle. Its ROB id and both SSIT indices are registered and shown as the replay
-request in S3, two cycles after the store address is written. A store's
-completion is shown no earlier than S5, from a registered pick made after its
-S3 mark, so the ROB cannot retire the violating load first.
+The outcome of a load in L2 or L3 is not known in S2, so the matches are
+split into the five candidates of the table below. Each is registered at the
+end of S2 with its ROB id, both SSIT indices and its age order against the
+others, and is dropped in S3 on the condition given.
+
+================ ============================ ============================
+Candidate        Source in S2                 Dropped in S3 when
+================ ============================ ============================
+LQ               oldest matching entry not in never
+                 L3, or invalidation squash
+                 of Section 9.2
+L2 of pipe *p*   the load in L2 of the pipe   its L3 pass takes no data
+                                              (``l3_park_o``)
+L3 of pipe *p*   the LQ entry in L3 of the    its L4 outcome is neither
+                 pipe                         done nor ``WAIT_MISS``
+================ ============================ ============================
+
+An L3 pass takes no data when it parks for a replay or for the ROB head,
+including a request that the L1D refuses and a hit or miss dropped by an
+invalidation. A candidate whose ROB id is killed by the flush of the S3 cycle
+is dropped as well. The oldest remaining candidate is shown as the replay
+request in S3, two cycles after the store address is written, so a parking
+load that was the oldest match no longer hides the next-oldest violator.
+When both store pipes match the chosen load, the younger store trains the
+predictor. The request depends on the L1D response and the flush of the S3
+cycle and is therefore not driven from a flop. A store's completion is shown
+no earlier than S5, from a registered pick made after its S3 mark, so the ROB
+cannot retire the violating load first.
 
 7.3 Flush and walk-back
 -----------------------
@@ -700,9 +725,12 @@ cleared in both builds (Section 9.5).
 Each LQ entry records at allocation whether it is a barrier. A barrier is a
 FENCE whose successor set contains R, a FENCE.TSO, a FENCE.I, and an LR, SC or
 AMO with ``aq``. In the RVTSO build every LR, SC and AMO is a barrier. The LQ
-registers its oldest barrier that is not done, and a load that is younger
-than it in L1 has its L1D request killed, raises no wakeup and parks with
-``WAIT_BARRIER``. A barrier is done when the ordering unit finishes it, which
+registers its oldest barrier that is not done. A load that is younger than
+it in L0 sends no L1D request, so it takes no L1D cycle and no MSHR, raises no
+wakeup and parks with ``WAIT_BARRIER``. Every barrier older than a load is
+allocated with or before it and is shown by the register from the second
+cycle after allocation, which is no later than the load's first L0, so the
+compare in L0 misses no barrier. A barrier is done when the ordering unit finishes it, which
 for an SC is at its result whether it succeeded or failed.
 
 9.4 Operations at the ROB head

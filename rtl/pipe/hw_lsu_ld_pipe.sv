@@ -95,19 +95,15 @@ module hw_lsu_ld_pipe
     logic st_addr;
   } wake_seen_t;
 
-  // Previous-cycle flush
-  logic       prev_flush_q;
-  rob_id_t    prev_flush_id_q;
-  rob_id_t    prev_head_id_q;
-
   // L0
   logic       l0_replay;
   logic       l0_valid;
   logic       l0_kill;
   logic       l0_live;
   logic       l0_search;
-  logic       kill_now;
-  logic       kill_prev;
+  lq_dist_t   l0_age;
+  lq_dist_t   barrier_age;
+  logic       l0_barrier;
   vaddr_t     agu_offset;
   vaddr_t     agu_addr;
   page_ofs_t  l0_offset;
@@ -128,13 +124,12 @@ module hw_lsu_ld_pipe
   sq_ptr_t    l1_dep_sq_q;
   logic       l1_flush;
   logic       l1_live;
-  logic       dtlb_fault;
   logic       l1_tlb_miss;
   logic       l1_tlb_fault;
   logic       l1_tlb_hit;
-  lq_dist_t   l1_age;
-  lq_dist_t   barrier_age;
-  logic       l1_barrier;
+  exc_cause_e l1_tlb_cause;
+  ppn_t       l1_tlb_ppn;
+  logic       l1_barrier_q;
   logic       l1_wake;
   ld_ctx_t    l1_ctx;
 
@@ -176,7 +171,7 @@ module hw_lsu_ld_pipe
   xdata_t     l3_dword;
   xdata_t     l3_data;
   ld_l4_t     l3_result;
-  logic       l3_replay;
+  logic       l3_take;
 
   // L4
   ld_l4_t     l4_q;
@@ -227,26 +222,27 @@ module hw_lsu_ld_pipe
     l0_ctx.dep_waited  = l0_replay && lq_rd_i.dep_valid && (mode_i == PRED_STORE_SET);
   end
 
-  // A replay or issue is chosen a cycle ahead, so it is also checked against the flush of the
-  // previous cycle. Killed ROB ids are not reused before dispatch resumes.
-  assign kill_now  = flush_valid_i && rob_killed(lq_rd_i.rob_id, flush_rob_id_i, rob_head_id_i);
-  assign kill_prev = prev_flush_q && rob_killed(lq_rd_i.rob_id, prev_flush_id_q, prev_head_id_q);
-  assign l0_kill   = kill_now || kill_prev;
+  // Flush kill of every stage
+  hw_lsu_flush_kill #(
+    .Stages(5)
+  ) u_flush_kill (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rob_head_id_i (rob_head_id_i),
+    .flush_valid_i (flush_valid_i),
+    .flush_rob_id_i(flush_rob_id_i),
+    .rob_id_i      ({l4_rob_id_q, l3_q.rob_id, l2_q.rob_id, l1_q.rob_id, lq_rd_i.rob_id}),
+    .kill_o        ({l4_flush, l3_flush, l2_flush, l1_flush, l0_kill})
+  );
+
   assign l0_live   = l0_valid && !l0_kill;
   assign l0_search = (lq_rd_i.op == OP_LOAD) && !l0_ctx.split;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_flush_q <= 1'b0;
-    end else begin
-      prev_flush_q <= flush_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    prev_flush_id_q <= flush_rob_id_i;
-    prev_head_id_q  <= rob_head_id_i;
-  end
+  // Held behind an older barrier. The barrier pointer is known before L1, so a held load
+  // sends no L1D request and takes no MSHR.
+  assign l0_age      = lq_age(lq_rd_ptr_o, lq_head_i);
+  assign barrier_age = lq_age(barrier_i.lq_ptr, lq_head_i);
+  assign l0_barrier  = barrier_i.valid && (l0_age > barrier_age);
 
   // ===========================================================================
   // L1 DTLB, L1D request and search stage 1
@@ -259,12 +255,15 @@ module hw_lsu_ld_pipe
       l1_l1d_req_q <= 1'b0;
       l1_search_q  <= 1'b0;
       l1_offline_q <= 1'b0;
+      l1_barrier_q <= 1'b0;
     end else begin
       l1_valid_q   <= l0_live;
       l1_tlb_req_q <= l0_live && !l0_ctx.translated && !l0_ctx.exc;
-      l1_l1d_req_q <= l0_live && l0_search && l1d_online_i && !owed_i[lq_rd_ptr_o.idx];
+      l1_l1d_req_q <= l0_live && l0_search && l1d_online_i && !owed_i[lq_rd_ptr_o.idx]
+                      && !l0_barrier;
       l1_search_q  <= l0_live && l0_search;
       l1_offline_q <= !l1d_online_i;
+      l1_barrier_q <= l0_barrier;
     end
   end
 
@@ -276,35 +275,37 @@ module hw_lsu_ld_pipe
     l1_dep_sq_q    <= lq_rd_i.dep_sq;
   end
 
-  assign l1_flush = flush_valid_i && rob_killed(l1_q.rob_id, flush_rob_id_i, rob_head_id_i);
   assign l1_live  = l1_valid_q && !l1_flush;
 
   // DTLB
-  assign dtlb_req_valid_o = l1_tlb_req_q;
-  assign dtlb_req_o.vpn   = l1_q.page;
-  assign dtlb_req_o.store = 1'b0;
-
-  assign dtlb_fault   = dtlb_rsp_i.page_fault || dtlb_rsp_i.access_fault;
-  assign l1_tlb_miss  = l1_tlb_req_q && !dtlb_rsp_i.hit;
-  assign l1_tlb_fault = l1_tlb_req_q && dtlb_rsp_i.hit && dtlb_fault;
-  assign l1_tlb_hit   = l1_tlb_req_q && dtlb_rsp_i.hit && !dtlb_fault;
+  hw_lsu_dtlb_port #(
+    .Store(1'b0)
+  ) u_dtlb_port (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .req_i           (l1_tlb_req_q),
+    .vpn_i           (l1_q.page),
+    .dtlb_req_valid_o(dtlb_req_valid_o),
+    .dtlb_req_o      (dtlb_req_o),
+    .dtlb_rsp_i      (dtlb_rsp_i),
+    .miss_o          (l1_tlb_miss),
+    .fault_o         (l1_tlb_fault),
+    .hit_o           (l1_tlb_hit),
+    .ppn_o           (l1_tlb_ppn),
+    .cause_o         (l1_tlb_cause)
+  );
 
   always_comb begin
     l1_ctx = l1_q;
     if (l1_tlb_hit) begin
-      l1_ctx.page       = vpn_t'(dtlb_rsp_i.ppn);
+      l1_ctx.page       = vpn_t'(l1_tlb_ppn);
       l1_ctx.translated = 1'b1;
     end
     if (l1_tlb_fault) begin
       l1_ctx.exc   = 1'b1;
-      l1_ctx.cause = dtlb_rsp_i.page_fault ? EXC_LOAD_PAGE : EXC_LOAD_ACCESS;
+      l1_ctx.cause = l1_tlb_cause;
     end
   end
-
-  // Held behind an older barrier
-  assign l1_age      = lq_age(l1_q.lq_ptr, lq_head_i);
-  assign barrier_age = lq_age(barrier_i.lq_ptr, lq_head_i);
-  assign l1_barrier  = barrier_i.valid && (l1_age > barrier_age);
 
   // L1D request
   assign l1d_req_valid_o  = l1_l1d_req_q;
@@ -325,7 +326,7 @@ module hw_lsu_ld_pipe
 
   // Loads that can still write back in L4
   assign l1_wake = l1_live && (l1_q.op == OP_LOAD) && !l1_q.split && l1_ctx.translated
-                   && !l1_ctx.exc && !l1_barrier;
+                   && !l1_ctx.exc && !l1_barrier_q;
 
   // Wake events seen from L1 on
   assign seen_now = '{refill: dtlb_refill_i, mshr_free: mshr_free_i, st_addr: st_addr_pulse_i};
@@ -347,10 +348,10 @@ module hw_lsu_ld_pipe
     end else begin
       l2_valid_q    <= l1_live;
       l2_tag_q      <= l1_l1d_req_q;
-      l2_kill_q     <= l1_flush || l1_tlb_miss || l1_tlb_fault || l1_barrier;
+      l2_kill_q     <= l1_flush || l1_tlb_miss || l1_tlb_fault;
       l2_wake_q     <= l1_wake;
       l2_tlb_miss_q <= l1_tlb_miss;
-      l2_barrier_q  <= l1_barrier;
+      l2_barrier_q  <= l1_barrier_q;
       l2_offline_q  <= l1_offline_q;
       l2_seen_q     <= seen_now;
     end
@@ -360,8 +361,6 @@ module hw_lsu_ld_pipe
     l2_q      <= l1_ctx;
     l2_mask_q <= l1_mask_q;
   end
-
-  assign l2_flush = flush_valid_i && rob_killed(l2_q.rob_id, flush_rob_id_i, rob_head_id_i);
 
   assign l1d_tag_valid_o = l2_tag_q;
   assign l1d_tag_o.kill  = l2_kill_q;
@@ -411,7 +410,6 @@ module hw_lsu_ld_pipe
     l3_q <= l2_q;
   end
 
-  assign l3_flush   = flush_valid_i && rob_killed(l3_q.rob_id, flush_rob_id_i, rob_head_id_i);
   assign l3_at_head = l3_q.rob_id == rob_head_id_i;
 
   assign l3_line  = {l3_q.page[PPN_W-1:0], l3_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};
@@ -475,15 +473,11 @@ module hw_lsu_ld_pipe
     l3_result.split       = l3_q.split;
   end
 
-  // A pass that parks for a replay searches the SQ again, so the LQ leaves it out of this
-  // cycle's violation search. The late L1D response is not used, to keep it off the LQ pick,
-  // and a refused request stays a candidate until L4.
-  assign l3_replay = !l3_q.exc && !l3_q.split && (l3_q.op != OP_LR)
-                     && (l3_tlb_miss_q || l3_barrier_q || (fwd_result_i.kind == FWD_WAIT)
-                         || (l3_inval && !l3_at_head)
-                         || ((fwd_result_i.kind == FWD_NONE) && !l3_rsp_due_q));
+  // A pass that takes no data in L3 either searches the SQ again on its replay or runs at the
+  // ROB head, so the violation search drops it in S3
+  assign l3_take = !l3_drop && (l3_done || (l3_reason == WAIT_MISS));
 
-  assign l3_park_o.valid  = l3_valid_q && !l3_flush && l3_replay;
+  assign l3_park_o.valid  = l3_valid_q && !l3_flush && !l3_take;
   assign l3_park_o.lq_ptr = l3_q.lq_ptr;
 
   // ===========================================================================
@@ -514,8 +508,6 @@ module hw_lsu_ld_pipe
     l4_data_q   <= l3_data;
   end
 
-  assign l4_flush = flush_valid_i && rob_killed(l4_rob_id_q, flush_rob_id_i, rob_head_id_i);
-
   assign wb_valid_o     = l4_wb_q;
   assign wb_o.pdst      = l4_pdst_q;
   assign wb_o.rob_id    = l4_rob_id_q;
@@ -543,9 +535,19 @@ module hw_lsu_ld_pipe
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+  // An older barrier seen in L1 was already seen in L0
+  logic l1_behind_barrier;
+
+  assign l1_behind_barrier = barrier_i.valid
+                             && (lq_age(l1_q.lq_ptr, lq_head_i) > barrier_age);
+`endif
+
   `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
   `HW_ASSERT(a_l1_op, l1_valid_q |-> (l1_q.op == OP_LOAD) || (l1_q.op == OP_LR))
+  `HW_ASSERT(a_tlb_request_live, dtlb_req_valid_o |-> $past(l0_valid && !l0_kill))
   `HW_ASSERT(a_request_not_owed, l1d_req_valid_o |-> !owed_i[l1d_req_o.id] && l1d_online_i)
+  `HW_ASSERT_NEVER(a_request_behind_barrier, l1d_req_valid_o && l1_behind_barrier)
   `HW_ASSERT(a_tag_after_request, l1d_req_valid_o |=> l1d_tag_valid_o)
   `HW_ASSERT(a_request_before_tag, l1d_tag_valid_o |-> $past(l1d_req_valid_o))
   `HW_ASSERT(a_response_when_due, l1d_online_i |-> (l1d_rsp_valid_i == l3_rsp_due_q))
@@ -554,10 +556,9 @@ module hw_lsu_ld_pipe
   `HW_ASSERT_NEVER(a_wb_and_cancel, wb_valid_o && cancel_valid_o)
   `HW_ASSERT(a_done_written_back, l4_o.valid && l4_o.done |-> wb_valid_o)
   `HW_ASSERT(a_done_no_exc, l4_o.valid && l4_o.done |-> !l4_o.exc && !l4_o.split)
-  `HW_ASSERT(a_park_is_replay,
-             l3_park_o.valid |-> l3_result.valid && !l3_result.done && !l3_result.exc
-                                 && (l3_result.wait_reason != WAIT_MISS)
-                                 && (l3_result.wait_reason != WAIT_HEAD))
+  `HW_ASSERT(a_park_without_data,
+             l3_park_o.valid == (l3_result.valid && !l3_result.done
+                                 && (l3_result.wait_reason != WAIT_MISS)))
   `HW_ASSERT_KNOWN(a_valids_known, {dtlb_req_valid_o, l1d_req_valid_o, l1d_tag_valid_o,
                                     wake_valid_o, wb_valid_o, cancel_valid_o, l4_o.valid})
 
