@@ -774,7 +774,7 @@ class tb_squash_tests extends tb_review_tests;
     end
     finish_program();
     tb_info($sformatf(
-            "%0d loads issued behind a barrier, %0d L1D requests behind one, %0d of them killed",
+            "%0d loads issued behind a barrier, %0d L1D requests while one showed incomplete, %0d killed",
             mon.barrier_issues,
             mon.barrier_requests,
             mon.barrier_kills
@@ -789,10 +789,10 @@ class tb_squash_tests extends tb_review_tests;
     env.prog.gen_random(1500, 8, 8, cfg.gap_max);
     start();
     env.disp.stop_at = env.prog.ops.size();
-    finish_round("random barriers", 200000);
+    run_program(200000);
     drain_and_compare();
     tb_info($sformatf(
-            "%0d loads issued behind a barrier, %0d L1D requests behind one, %0d killed there, %0d killed for other reasons",
+            "%0d loads issued behind a barrier, %0d L1D requests while one showed incomplete, %0d killed there, %0d killed for other reasons",
             mon.barrier_issues,
             mon.barrier_requests,
             mon.barrier_kills,
