@@ -297,57 +297,97 @@ class tb_squash_monitor;
     return 1;
   endfunction
 
-  // Counts per request. A request is true when its load violates against a
-  // store whose address was written two cycles before it, undecided when
-  // that load was killed before it showed the pass it took its value from,
-  // and spurious otherwise.
-  function void evaluate(output int unsigned true_cycles, output int unsigned undecided,
-                         output int unsigned spurious, output int unsigned missed);
-    bit requested[longint];
-    true_cycles = 0;
-    undecided   = 0;
-    spurious    = 0;
-    missed      = 0;
-    foreach (requests[i]) requested[requests[i].cycle] = 1'b1;
+  // Why a load is no violator of the stores written in one cycle
+  function void explain(tb_squash_op load, longint cycle);
+    tb_squash_op writes[$];
+    tb_squash_op older [$];
+    if (load == null) return;
+    older = stores_by_dw[load.pa>>3];
+    foreach (older[i]) begin
+      if (older[i].serial < load.serial && older[i].overlaps(load)) begin
+        tb_info($sformatf("  older %s address written in cycle %0d, killed in cycle %0d",
+                          older[i].describe(), older[i].addr_cycle, older[i].killed));
+      end
+    end
+    if (!address_writes.exists(cycle)) return;
+    writes = address_writes[cycle];
+    foreach (writes[k]) begin
+      tb_squash_op stores[$];
+      string       why;
+      if (!writes[k].overlaps(load)) continue;
+      why    = (writes[k].serial > load.serial) ? "it is younger than the load" : "";
+      stores = stores_by_dw[load.pa>>3];
+      foreach (stores[i]) begin
+        if (stores[i].serial > writes[k].serial && stores[i].serial < load.serial &&
+            stores[i].overlaps(load) && stores[i].addr_cycle >= 0 &&
+            stores[i].addr_cycle < load.value_l1) begin
+          why = $sformatf("the pass saw %s, written in cycle %0d, between the two",
+                          stores[i].describe(), stores[i].addr_cycle);
+        end
+      end
+      tb_info($sformatf("  %s written in cycle %0d overlaps it, not a violation because %s",
+                        writes[k].describe(), cycle, why));
+    end
+  endfunction
+
+  // Oldest true violator among the loads that one cycle's address writes
+  // find, counting only the loads still live in the given cycle
+  function tb_squash_op oldest_violator(longint cycle, longint live_cycle);
+    tb_squash_op oldest;
+    tb_squash_op writes[$];
+    oldest = null;
+    if (!address_writes.exists(cycle)) return null;
+    writes = address_writes[cycle];
+    foreach (writes[k]) begin
+      tb_squash_op loads[$];
+      loads = loads_by_dw[writes[k].pa>>3];
+      foreach (loads[j]) begin
+        if (violation(writes[k], loads[j], cycle) == 1 && loads[j].live_at(live_cycle) &&
+            (oldest == null || loads[j].serial < oldest.serial)) begin
+          oldest = loads[j];
+        end
+      end
+    end
+    return oldest;
+  endfunction
+
+  // A request is due two cycles after an address write that finds a true
+  // violator still live in the request cycle. A request for a violator that
+  // the flush of the request cycle kills is allowed but not due. A request
+  // is undecided when its load was killed before it showed the pass it took
+  // its value from, and spurious when it is neither due, allowed nor
+  // undecided.
+  function void evaluate(output int unsigned due, output int unsigned allowed,
+                         output int unsigned undecided, output int unsigned spurious,
+                         output int unsigned missed);
+    tb_squash_op named[longint];
+    due       = 0;
+    allowed   = 0;
+    undecided = 0;
+    spurious  = 0;
+    missed    = 0;
+    foreach (requests[i]) named[requests[i].cycle] = requests[i].op;
 
     foreach (address_writes[cycle]) begin
       tb_squash_op oldest;
-      tb_squash_op named;
-      tb_squash_op writes[$];
-      oldest = null;
-      named  = null;
-      writes = address_writes[cycle];
-      foreach (requests[i]) if (requests[i].cycle == cycle + 2) named = requests[i].op;
-      foreach (writes[k]) begin
-        tb_squash_op loads[$];
-        loads = loads_by_dw[writes[k].pa>>3];
-        foreach (loads[j]) begin
-          tb_squash_op load;
-          tb_squash_op store;
-          load  = loads[j];
-          store = writes[k];
-          if (violation(store, load, cycle) == 1 && (oldest == null || load.serial < oldest.serial)) begin
-            oldest = load;
-          end
-        end
-      end
+      oldest = oldest_violator(cycle, cycle + 2);
       if (oldest == null) continue;
-      true_cycles++;
-      if (!requested.exists(cycle + 2)) begin
+      due++;
+      if (!named.exists(cycle + 2)) begin
         missed++;
         tb_error($sformatf(
-                 "no replay request in cycle %0d for %s, which took its value in a pass with L1 in cycle %0d no later than the address write of an older store in cycle %0d",
+                 "no replay request in cycle %0d for %s, which took its value in a pass with L1 in cycle %0d, no later than an older store's address write in cycle %0d",
                  cycle + 2,
                  oldest.describe(),
                  oldest.value_l1,
                  cycle
                  ));
-      end else if (named != null && named.serial > oldest.serial) begin
+      end else if (named[cycle+2] != null && named[cycle+2].serial > oldest.serial) begin
         missed++;
         tb_error($sformatf(
                  "replay request in cycle %0d names %s, but the older %s also violated",
                  cycle + 2,
-                 named.describe(),
+                 named[cycle+2].describe(),
                  oldest.describe()
                  ));
       end
@@ -355,19 +395,24 @@ class tb_squash_monitor;
 
     foreach (requests[i]) begin
       int          verdict;
+      longint      cycle;
       tb_squash_op writes [$];
+      cycle   = requests[i].cycle - 2;
       verdict = 0;
-      if (requests[i].op != null && address_writes.exists(requests[i].cycle - 2)) begin
-        writes = address_writes[requests[i].cycle-2];
+      if (oldest_violator(cycle, cycle + 2) != null) continue;
+      if (requests[i].op != null && address_writes.exists(cycle)) begin
+        writes = address_writes[cycle];
         foreach (writes[k]) begin
           int one;
-          one = violation(writes[k], requests[i].op, requests[i].cycle - 2);
+          one = violation(writes[k], requests[i].op, cycle);
           if (one == 1 || (one == -1 && verdict == 0)) verdict = one;
         end
       end
-      if (verdict == -1) begin
+      if (verdict == 1) begin
+        allowed++;
+      end else if (verdict == -1) begin
         undecided++;
-      end else if (verdict == 0) begin
+      end else begin
         spurious++;
         tb_error($sformatf(
                  "spurious replay request in cycle %0d for %s%s",
@@ -375,8 +420,12 @@ class tb_squash_monitor;
                  (requests[i].op == null) ? $sformatf("rob %0d", requests[i].rob_id) :
                      requests[i].op.describe(),
                  (requests[i].op == null) ? "" : $sformatf(
-                     ", whose value came from a pass with L1 in cycle %0d", requests[i].op.value_l1)
+                     ", whose value came from a pass with L1 in cycle %0d, killed in cycle %0d",
+                     requests[i].op.value_l1,
+                     requests[i].op.killed
+                 )
                  ));
+        explain(requests[i].op, cycle);
       end
     end
   endfunction
@@ -401,6 +450,7 @@ class tb_squash_tests extends tb_review_tests;
       "squash_mshr",
       "squash_barrier",
       "squash_lr",
+      "squash_forward",
       "squash_random",
       "barrier_requests",
       "barrier_random":
@@ -417,6 +467,7 @@ class tb_squash_tests extends tb_review_tests;
       "squash_mshr":      squash_park(WAIT_MSHR);
       "squash_barrier":   squash_park(WAIT_BARRIER);
       "squash_lr":        squash_park(WAIT_HEAD);
+      "squash_forward":   squash_park(WAIT_NONE);
       "squash_random":    squash_random();
       "barrier_requests": barrier_requests();
       "barrier_random":   barrier_random();
@@ -477,7 +528,9 @@ class tb_squash_tests extends tb_review_tests;
   // Each round issues the load and, lag cycles later, the older store whose
   // address overlaps it. Lags 0 to 3 write the store address while the load
   // is in L1 to L4, lag 6 while it is parked. The load parks for the reason
-  // under test and searches again, so no round needs a replay request.
+  // under test and searches again, so no round needs a replay request. With
+  // WAIT_NONE the load instead forwards from a younger store whose address
+  // it saw, so it read the right value.
 
   localparam int unsigned Lags[6] = '{0, 1, 2, 3, 6, 14};
 
@@ -531,6 +584,11 @@ class tb_squash_tests extends tb_review_tests;
         blocker = add_store(x, round_data(r, 2));
         load    = add_load(x, 1);
       end
+      WAIT_NONE: begin
+        store   = add_store(x, round_data(r, 1), 1);
+        blocker = add_store(x, round_data(r, 2));
+        load    = add_load(x + 64'd4, 1, SIZE_W);
+      end
       WAIT_SQ: begin
         store   = add_store(x, round_data(r, 1), 1);
         blocker = add_store(x + 64'd2, round_data(r, 2), 0, SIZE_H);
@@ -573,7 +631,7 @@ class tb_squash_tests extends tb_review_tests;
       end
       default: ;
     endcase
-    if (blocker >= 0 && reason == WAIT_SQ) wait_completed(blocker, "blocking store");
+    if (reason == WAIT_SQ || reason == WAIT_NONE) wait_completed(blocker, "younger store");
     if (blocker >= 0 && reason == WAIT_DATA) begin
       for (int i = 0; i < 20 && sched_item(blocker) >= 0 &&
            env.sched.items[sched_item(blocker)].need_addr; i++) begin
@@ -609,7 +667,7 @@ class tb_squash_tests extends tb_review_tests;
       tb_error($sformatf("%s: load issued in cycle %0d, not %0d, case not exercised", what,
                          w.first_issue, issue));
     end
-    if (w.first_wb_cycle == issue + 4) begin
+    if (reason != WAIT_NONE && w.first_wb_cycle == issue + 4) begin
       tb_error($sformatf("%s: load wrote back in its first pass, case not exercised", what));
     end
 
@@ -626,8 +684,11 @@ class tb_squash_tests extends tb_review_tests;
                          what, replays));
     end
     void'(retired_ok(w, what));
+    if (reason == WAIT_NONE && replays == 0 && w.first_wb_cycle != issue + 4) begin
+      tb_error($sformatf("%s: load did not forward in its first pass, case not exercised", what));
+    end
     reg_read(REG_CNT_REPLAY_BASE + 8'(8 * int'(reason)), parks_after);
-    if (parks_after == parks_before && replays == 0) begin
+    if (reason != WAIT_NONE && parks_after == parks_before && replays == 0) begin
       tb_error($sformatf("%s: CNT_REPLAY[%0d] did not count a park, case not exercised", what,
                          int'(reason)));
     end
@@ -640,15 +701,16 @@ class tb_squash_tests extends tb_review_tests;
   // pipe or by miss data, in a pass whose L1 was no later than the S1 cycle
   // of an older store that overlaps it, where no store between the two whose
   // address the pass saw supplied the bytes. Its replay request is due two
-  // cycles after that S1, and a cycle with several such loads gives one
-  // request for the oldest. Invalidations, branch flushes and DTLB misses are
+  // cycles after that S1 unless a flush kills the load by then, and a cycle
+  // with several such loads gives one request for the oldest. Invalidations, branch flushes and DTLB misses are
   // off, so every replay request is a violation request and every store
   // address write is seen at its issue.
 
   task automatic squash_random();
     xdata_t      violations;
     xdata_t      inv_squashes;
-    int unsigned true_cycles;
+    int unsigned due;
+    int unsigned allowed;
     int unsigned undecided;
     int unsigned spurious;
     int unsigned missed;
@@ -679,14 +741,15 @@ class tb_squash_tests extends tb_review_tests;
     finish_round("store-set half", 100000);
     drain_and_compare();
 
-    mon.evaluate(true_cycles, undecided, spurious, missed);
+    mon.evaluate(due, allowed, undecided, spurious, missed);
     reg_read(REG_CNT_VIOLATIONS, violations);
     reg_read(REG_CNT_INV_SQUASH, inv_squashes);
     tb_info($sformatf(
-            "squashes: %0d replay requests, CNT_VIOLATIONS %0d, %0d true violations, %0d undecided, %0d spurious, %0d missed",
+            "squashes: %0d replay requests, CNT_VIOLATIONS %0d, %0d due to true violations, %0d allowed, %0d undecided, %0d spurious, %0d missed",
             mon.requests.size(),
             violations,
-            true_cycles,
+            due,
+            allowed,
             undecided,
             spurious,
             missed
@@ -697,14 +760,14 @@ class tb_squash_tests extends tb_review_tests;
       tb_error($sformatf("CNT_VIOLATIONS %0d and CNT_INV_SQUASHES %0d for %0d replay requests",
                          violations, inv_squashes, mon.requests.size()));
     end
-    if (violations != xdata_t'(true_cycles) + xdata_t'(undecided)) begin
-      tb_error($sformatf("CNT_VIOLATIONS %0d differs from %0d true violations and %0d undecided",
-                         violations, true_cycles, undecided));
+    if (violations != xdata_t'(due) + xdata_t'(allowed) + xdata_t'(undecided)) begin
+      tb_error($sformatf("CNT_VIOLATIONS %0d differs from %0d due, %0d allowed and %0d undecided",
+                         violations, due, allowed, undecided));
     end
     if (mon.store_replays != 0 || mon.unexplained_late != 0) begin
       tb_error("testbench: store replays or late results without a miss, the count is not exact");
     end
-    if (true_cycles < 20) tb_error("fewer than 20 true violations, case not exercised");
+    if (due < 20) tb_error("fewer than 20 true violations, case not exercised");
   endtask
 
   // ===========================================================================
