@@ -212,8 +212,9 @@ Microarchitecture Specification*.
        apart from the LQ candidates until S3, where a pass that took no data
        is dropped before the oldest candidate is chosen. Section "Violations
        and recovery".
-     - Not yet covered (directed test per park reason, squash count against
-       the reference model)
+     - ``dv test squash_wait_data``, ``squash_partial``, ``squash_csb``,
+       ``squash_mshr``, ``squash_barrier``, ``squash_lr`` and
+       ``squash_random``
    * - DR-22
      - A load younger than a barrier sent its L1D request, which was then
        killed in L2. Held loads used L1D request slots, and a load replayed
@@ -221,7 +222,7 @@ Microarchitecture Specification*.
      - Low
      - The barrier compare is made in L0 and a held load sends no request.
        Section "Memory order".
-     - Not yet covered (count of killed requests while a barrier is active)
+     - ``dv test barrier_requests``, ``dv test barrier_random``
    * - DR-23
      - The rule for when a DTLB request may be raised was not written down,
        so a request for a pipe slot that held no live operation could not be
@@ -230,7 +231,8 @@ Microarchitecture Specification*.
      - A request is raised only for an operation issued or replayed into L0
        or S0 in the cycle before and not killed by then. Each pipe asserts
        it (*Interface Specification*, section "DTLB").
-     - Pipe assertion ``a_tlb_request_live``
+     - Pipe assertion ``a_tlb_request_live``, testbench check ``a_dtlb_live``
+       under every test
    * - DR-24
      - The RVWMO marked-load check compared only the page offset and the byte
        mask, so a load of another page with the same offset squashed a marked
