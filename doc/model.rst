@@ -360,7 +360,9 @@ store (``SPLIT_WAIT``), the dispatch hold in a flush cycle
 
 The model treats a released entry's contents as lost once the reuse delay
 ends. With that reading two cycles is the least delay that works, because the
-L3 read comes two cycles after the search-stage-1 compare.
+L3 read comes two cycles after the search-stage-1 compare. The RTL keeps a
+freed CSB entry out of allocation for four cycles, for the registered load
+wait of the hold-back, so the model's two cycles is the weaker case.
 
 The stale-LFST protections overlap in the model. With the age check of a
 dependence removed alone, the clearing of LFST entries whose store is gone
