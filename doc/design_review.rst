@@ -213,8 +213,8 @@ Microarchitecture Specification*.
        is dropped before the oldest candidate is chosen. Section "Violations
        and recovery".
      - ``dv test squash_wait_data``, ``squash_partial``, ``squash_csb``,
-       ``squash_mshr``, ``squash_barrier``, ``squash_lr`` and
-       ``squash_random``
+       ``squash_mshr``, ``squash_barrier``, ``squash_lr``,
+       ``squash_random`` and ``lq/violation_parking_loads``
    * - DR-22
      - A load younger than a barrier sent its L1D request, which was then
        killed in L2. Held loads used L1D request slots, and a load replayed
@@ -240,7 +240,7 @@ Microarchitecture Specification*.
      - Low
      - The check compares the full physical doubleword address, like the
        store violation search in the same cycle. Section "Memory order".
-     - Not yet covered (marked load and an older load of another page)
+     - ``dv test lq/mark_other_page``
    * - CSB-1
      - RVWMO: a doubleword store is sent in entry E1, and a word store to the
        same line then allocates E2, which is also sent. The L1D performs E1
