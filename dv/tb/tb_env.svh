@@ -31,9 +31,6 @@ class tb_env;
   // Issue to writeback latency of pipe-port writebacks, by program index
   int unsigned  pipe_latency[int];
 
-  // Port values of the cycle that the models stepped on last
-  tb_sample_t   last_sample;
-
   function new(tb_cfg cfg, int unsigned seed);
     tb_random streams[7];
     this.cfg  = cfg;
