@@ -12,11 +12,11 @@ module tb_top
 
   localparam realtime HalfPeriod = 1.25ns;
 
-  logic         clk_i;
-  tb_drive_t    drive;
-  tb_sample_t   sample;
-  tb_tlb_view_t tlb_view;
-  tb_tests      tests;
+  logic              clk_i;
+  tb_drive_t         drive;
+  wire   tb_sample_t sample;
+  tb_tlb_view_t      tlb_view;
+  tb_tests           tests;
 
   // ===========================================================================
   // Clock and DUT
@@ -27,46 +27,11 @@ module tb_top
 
   tb_sys_if u_sys (.clk_i(clk_i));
 
-  logic                          disp_ready;
-  lq_ptr_t                       lq_tail;
-  sq_ptr_t                       sq_tail;
-  logic         [  LD_PIPES-1:0] ld_issue_ready;
-  logic         [  ST_PIPES-1:0] st_issue_ready;
-  logic         [  LD_PIPES-1:0] ld_wake_valid;
-  preg_t        [  LD_PIPES-1:0] ld_wake_pdst;
-  logic         [  LD_PIPES-1:0] ld_wb_valid;
-  wb_t          [  LD_PIPES-1:0] ld_wb;
-  logic         [  LD_PIPES-1:0] ld_cancel_valid;
-  preg_t        [  LD_PIPES-1:0] ld_cancel_pdst;
-  logic                          late_wb_valid;
-  wb_t                           late_wb;
-  logic         [CMPL_PORTS-1:0] st_cmpl_valid;
-  rob_id_t      [CMPL_PORTS-1:0] st_cmpl_rob_id;
-  logic                          head_cmpl_valid;
-  head_cmpl_t                    head_cmpl;
-  logic                          replay_valid;
-  rob_id_t                       replay_rob_id;
-  logic                          head_busy;
-  logic         [ TLB_PORTS-1:0] dtlb_req_valid;
-  dtlb_req_t    [ TLB_PORTS-1:0] dtlb_req;
-  dtlb_rsp_t    [ TLB_PORTS-1:0] dtlb_rsp;
-  logic         [  LD_PIPES-1:0] l1d_ld_req_valid;
-  l1d_ld_req_t  [  LD_PIPES-1:0] l1d_ld_req;
-  logic         [  LD_PIPES-1:0] l1d_ld_tag_valid;
-  l1d_ld_tag_t  [  LD_PIPES-1:0] l1d_ld_tag;
-  logic                          l1d_fill_ready;
-  logic                          l1d_wr_valid;
-  l1d_wr_t                       l1d_wr;
-  logic         [  ST_PIPES-1:0] l1d_pf_valid;
-  line_addr_t   [  ST_PIPES-1:0] l1d_pf_line;
-  logic                          l1d_amo_valid;
-  l1d_amo_req_t                  l1d_amo;
-  logic                          reg_rsp_valid;
-  xdata_t                        reg_rsp_rdata;
-  logic                          flush_valid;
+  // The DUT drives the sample's fields directly
+  logic flush_valid;
 
   // The ROB holds back a flush of its head while head_busy_o is high
-  assign flush_valid = drive.flush_valid && !(head_busy && drive.flush_rob_id == drive.rob_head_id);
+  assign flush_valid = drive.flush_valid && !(sample.head_busy && drive.flush_rob_id == drive.rob_head_id);
 
   hw_lsu #(
       .MemModel(MemModel)
@@ -75,61 +40,61 @@ module tb_top
       .rst_ni             (u_sys.rst_ni),
       .disp_valid_i       (drive.disp_valid),
       .disp_slot_i        (drive.disp_slot),
-      .disp_ready_o       (disp_ready),
-      .lq_tail_o          (lq_tail),
-      .sq_tail_o          (sq_tail),
+      .disp_ready_o       (sample.disp_ready),
+      .lq_tail_o          (sample.lq_tail),
+      .sq_tail_o          (sample.sq_tail),
       .ld_issue_valid_i   (drive.ld_issue_valid),
       .ld_issue_i         (drive.ld_issue),
-      .ld_issue_ready_o   (ld_issue_ready),
+      .ld_issue_ready_o   (sample.ld_issue_ready),
       .st_issue_valid_i   (drive.st_issue_valid),
       .st_issue_i         (drive.st_issue),
-      .st_issue_ready_o   (st_issue_ready),
+      .st_issue_ready_o   (sample.st_issue_ready),
       .st_data_valid_i    (drive.st_data_valid),
       .st_data_i          (drive.st_data),
-      .ld_wake_valid_o    (ld_wake_valid),
-      .ld_wake_pdst_o     (ld_wake_pdst),
-      .ld_wb_valid_o      (ld_wb_valid),
-      .ld_wb_o            (ld_wb),
-      .ld_cancel_valid_o  (ld_cancel_valid),
-      .ld_cancel_pdst_o   (ld_cancel_pdst),
-      .late_wb_valid_o    (late_wb_valid),
-      .late_wb_o          (late_wb),
-      .st_cmpl_valid_o    (st_cmpl_valid),
-      .st_cmpl_rob_id_o   (st_cmpl_rob_id),
-      .head_cmpl_valid_o  (head_cmpl_valid),
-      .head_cmpl_o        (head_cmpl),
+      .ld_wake_valid_o    (sample.ld_wake_valid),
+      .ld_wake_pdst_o     (sample.ld_wake_pdst),
+      .ld_wb_valid_o      (sample.ld_wb_valid),
+      .ld_wb_o            (sample.ld_wb),
+      .ld_cancel_valid_o  (sample.ld_cancel_valid),
+      .ld_cancel_pdst_o   (sample.ld_cancel_pdst),
+      .late_wb_valid_o    (sample.late_wb_valid),
+      .late_wb_o          (sample.late_wb),
+      .st_cmpl_valid_o    (sample.st_cmpl_valid),
+      .st_cmpl_rob_id_o   (sample.st_cmpl_rob_id),
+      .head_cmpl_valid_o  (sample.head_cmpl_valid),
+      .head_cmpl_o        (sample.head_cmpl),
       .rob_head_id_i      (drive.rob_head_id),
       .ld_retire_cnt_i    (drive.ld_retire_cnt),
       .st_retire_cnt_i    (drive.st_retire_cnt),
       .flush_valid_i      (flush_valid),
       .flush_rob_id_i     (drive.flush_rob_id),
-      .replay_valid_o     (replay_valid),
-      .replay_rob_id_o    (replay_rob_id),
-      .head_busy_o        (head_busy),
-      .dtlb_req_valid_o   (dtlb_req_valid),
-      .dtlb_req_o         (dtlb_req),
-      .dtlb_rsp_i         (dtlb_rsp),
+      .replay_valid_o     (sample.replay_valid),
+      .replay_rob_id_o    (sample.replay_rob_id),
+      .head_busy_o        (sample.head_busy),
+      .dtlb_req_valid_o   (sample.dtlb_req_valid),
+      .dtlb_req_o         (sample.dtlb_req),
+      .dtlb_rsp_i         (sample.dtlb_rsp),
       .dtlb_refill_i      (drive.dtlb_refill),
-      .l1d_ld_req_valid_o (l1d_ld_req_valid),
-      .l1d_ld_req_o       (l1d_ld_req),
-      .l1d_ld_tag_valid_o (l1d_ld_tag_valid),
-      .l1d_ld_tag_o       (l1d_ld_tag),
+      .l1d_ld_req_valid_o (sample.l1d_ld_req_valid),
+      .l1d_ld_req_o       (sample.l1d_ld_req),
+      .l1d_ld_tag_valid_o (sample.l1d_ld_tag_valid),
+      .l1d_ld_tag_o       (sample.l1d_ld_tag),
       .l1d_ld_rsp_valid_i (drive.l1d_ld_rsp_valid),
       .l1d_ld_rsp_i       (drive.l1d_ld_rsp),
       .l1d_mshr_free_i    (drive.l1d_mshr_free),
       .l1d_idle_i         (drive.l1d_idle),
       .l1d_fill_valid_i   (drive.l1d_fill_valid),
       .l1d_fill_i         (drive.l1d_fill),
-      .l1d_fill_ready_o   (l1d_fill_ready),
-      .l1d_wr_valid_o     (l1d_wr_valid),
-      .l1d_wr_o           (l1d_wr),
+      .l1d_fill_ready_o   (sample.l1d_fill_ready),
+      .l1d_wr_valid_o     (sample.l1d_wr_valid),
+      .l1d_wr_o           (sample.l1d_wr),
       .l1d_wr_ready_i     (drive.l1d_wr_ready),
       .l1d_wr_done_valid_i(drive.l1d_wr_done_valid),
       .l1d_wr_done_id_i   (drive.l1d_wr_done_id),
-      .l1d_pf_valid_o     (l1d_pf_valid),
-      .l1d_pf_line_o      (l1d_pf_line),
-      .l1d_amo_valid_o    (l1d_amo_valid),
-      .l1d_amo_o          (l1d_amo),
+      .l1d_pf_valid_o     (sample.l1d_pf_valid),
+      .l1d_pf_line_o      (sample.l1d_pf_line),
+      .l1d_amo_valid_o    (sample.l1d_amo_valid),
+      .l1d_amo_o          (sample.l1d_amo),
       .l1d_amo_ready_i    (drive.l1d_amo_ready),
       .l1d_amo_rsp_valid_i(drive.l1d_amo_rsp_valid),
       .l1d_amo_rsp_i      (drive.l1d_amo_rsp),
@@ -137,16 +102,16 @@ module tb_top
       .l1d_inv_line_i     (drive.l1d_inv_line),
       .reg_req_valid_i    (drive.reg_req_valid),
       .reg_req_i          (drive.reg_req),
-      .reg_rsp_valid_o    (reg_rsp_valid),
-      .reg_rsp_rdata_o    (reg_rsp_rdata)
+      .reg_rsp_valid_o    (sample.reg_rsp_valid),
+      .reg_rsp_rdata_o    (sample.reg_rsp_rdata)
   );
 
   // ===========================================================================
   // DTLB answer in the cycle of the request
   // ===========================================================================
 
-  always_comb begin
-    for (int p = 0; p < TLB_PORTS; p++) dtlb_rsp[p] = tb_tlb_lookup(tlb_view, dtlb_req[p]);
+  for (genvar p = 0; p < TLB_PORTS; p++) begin : g_dtlb
+    assign sample.dtlb_rsp[p] = tb_tlb_lookup(tlb_view, sample.dtlb_req[p]);
   end
 
   // ===========================================================================
@@ -158,93 +123,54 @@ module tb_top
       .rst_ni            (u_sys.rst_ni),
       .disp_valid_i      (drive.disp_valid),
       .disp_slot_i       (drive.disp_slot),
-      .disp_ready_o      (disp_ready),
-      .lq_tail_o         (lq_tail),
-      .sq_tail_o         (sq_tail),
+      .disp_ready_o      (sample.disp_ready),
+      .lq_tail_o         (sample.lq_tail),
+      .sq_tail_o         (sample.sq_tail),
       .ld_issue_valid_i  (drive.ld_issue_valid),
       .ld_issue_i        (drive.ld_issue),
-      .ld_issue_ready_o  (ld_issue_ready),
+      .ld_issue_ready_o  (sample.ld_issue_ready),
       .st_issue_valid_i  (drive.st_issue_valid),
       .st_issue_i        (drive.st_issue),
-      .st_issue_ready_o  (st_issue_ready),
-      .ld_wake_valid_o   (ld_wake_valid),
-      .ld_wake_pdst_o    (ld_wake_pdst),
-      .ld_wb_valid_o     (ld_wb_valid),
-      .ld_wb_o           (ld_wb),
-      .ld_cancel_valid_o (ld_cancel_valid),
-      .ld_cancel_pdst_o  (ld_cancel_pdst),
-      .late_wb_valid_o   (late_wb_valid),
-      .st_cmpl_valid_o   (st_cmpl_valid),
-      .head_cmpl_valid_o (head_cmpl_valid),
-      .head_cmpl_o       (head_cmpl),
+      .st_issue_ready_o  (sample.st_issue_ready),
+      .ld_wake_valid_o   (sample.ld_wake_valid),
+      .ld_wake_pdst_o    (sample.ld_wake_pdst),
+      .ld_wb_valid_o     (sample.ld_wb_valid),
+      .ld_wb_o           (sample.ld_wb),
+      .ld_cancel_valid_o (sample.ld_cancel_valid),
+      .ld_cancel_pdst_o  (sample.ld_cancel_pdst),
+      .late_wb_valid_o   (sample.late_wb_valid),
+      .st_cmpl_valid_o   (sample.st_cmpl_valid),
+      .head_cmpl_valid_o (sample.head_cmpl_valid),
+      .head_cmpl_o       (sample.head_cmpl),
       .rob_head_id_i     (drive.rob_head_id),
       .flush_valid_i     (flush_valid),
       .flush_rob_id_i    (drive.flush_rob_id),
       .flush_request_i   (drive.flush_valid),
-      .replay_valid_o    (replay_valid),
-      .head_busy_o       (head_busy),
-      .dtlb_req_valid_o  (dtlb_req_valid),
-      .dtlb_req_o        (dtlb_req),
-      .dtlb_rsp_i        (dtlb_rsp),
-      .l1d_ld_req_valid_o(l1d_ld_req_valid),
-      .l1d_ld_tag_valid_o(l1d_ld_tag_valid),
+      .replay_valid_o    (sample.replay_valid),
+      .head_busy_o       (sample.head_busy),
+      .dtlb_req_valid_o  (sample.dtlb_req_valid),
+      .dtlb_req_o        (sample.dtlb_req),
+      .dtlb_rsp_i        (sample.dtlb_rsp),
+      .l1d_ld_req_valid_o(sample.l1d_ld_req_valid),
+      .l1d_ld_tag_valid_o(sample.l1d_ld_tag_valid),
       .l1d_fill_valid_i  (drive.l1d_fill_valid),
       .l1d_fill_i        (drive.l1d_fill),
-      .l1d_fill_ready_o  (l1d_fill_ready),
-      .l1d_wr_valid_o    (l1d_wr_valid),
-      .l1d_wr_o          (l1d_wr),
+      .l1d_fill_ready_o  (sample.l1d_fill_ready),
+      .l1d_wr_valid_o    (sample.l1d_wr_valid),
+      .l1d_wr_o          (sample.l1d_wr),
       .l1d_wr_ready_i    (drive.l1d_wr_ready),
-      .l1d_pf_valid_o    (l1d_pf_valid),
-      .l1d_amo_valid_o   (l1d_amo_valid),
-      .l1d_amo_o         (l1d_amo),
+      .l1d_pf_valid_o    (sample.l1d_pf_valid),
+      .l1d_amo_valid_o   (sample.l1d_amo_valid),
+      .l1d_amo_o         (sample.l1d_amo),
       .l1d_amo_ready_i   (drive.l1d_amo_ready),
       .reg_req_valid_i   (drive.reg_req_valid),
-      .reg_rsp_valid_o   (reg_rsp_valid)
+      .reg_rsp_valid_o   (sample.reg_rsp_valid)
   );
 
   // ===========================================================================
   // Models
   // ===========================================================================
 
-  always_comb begin
-    sample                  = '0;
-    sample.disp_ready       = disp_ready;
-    sample.lq_tail          = lq_tail;
-    sample.sq_tail          = sq_tail;
-    sample.ld_issue_ready   = ld_issue_ready;
-    sample.st_issue_ready   = st_issue_ready;
-    sample.ld_wake_valid    = ld_wake_valid;
-    sample.ld_wake_pdst     = ld_wake_pdst;
-    sample.ld_wb_valid      = ld_wb_valid;
-    sample.ld_wb            = ld_wb;
-    sample.ld_cancel_valid  = ld_cancel_valid;
-    sample.ld_cancel_pdst   = ld_cancel_pdst;
-    sample.late_wb_valid    = late_wb_valid;
-    sample.late_wb          = late_wb;
-    sample.st_cmpl_valid    = st_cmpl_valid;
-    sample.st_cmpl_rob_id   = st_cmpl_rob_id;
-    sample.head_cmpl_valid  = head_cmpl_valid;
-    sample.head_cmpl        = head_cmpl;
-    sample.replay_valid     = replay_valid;
-    sample.replay_rob_id    = replay_rob_id;
-    sample.head_busy        = head_busy;
-    sample.dtlb_req_valid   = dtlb_req_valid;
-    sample.dtlb_req         = dtlb_req;
-    sample.dtlb_rsp         = dtlb_rsp;
-    sample.l1d_ld_req_valid = l1d_ld_req_valid;
-    sample.l1d_ld_req       = l1d_ld_req;
-    sample.l1d_ld_tag_valid = l1d_ld_tag_valid;
-    sample.l1d_ld_tag       = l1d_ld_tag;
-    sample.l1d_fill_ready   = l1d_fill_ready;
-    sample.l1d_wr_valid     = l1d_wr_valid;
-    sample.l1d_wr           = l1d_wr;
-    sample.l1d_pf_valid     = l1d_pf_valid;
-    sample.l1d_pf_line      = l1d_pf_line;
-    sample.l1d_amo_valid    = l1d_amo_valid;
-    sample.l1d_amo          = l1d_amo;
-    sample.reg_rsp_valid    = reg_rsp_valid;
-    sample.reg_rsp_rdata    = reg_rsp_rdata;
-  end
 
   // Outputs are read before this edge updates them, inputs change after it
   always @(posedge clk_i) begin
