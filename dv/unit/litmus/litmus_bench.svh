@@ -1,0 +1,337 @@
+// =============================================================================
+// litmus_bench.svh : litmus iterations, outcome counts and verdict
+// =============================================================================
+
+class litmus_bench;
+
+  typedef enum int {
+    PHASE_SETUP,
+    PHASE_RUN,
+    PHASE_DRAIN,
+    PHASE_DONE
+  } phase_e;
+
+  mem_model_e   build;
+  string        build_name;
+  string        test;
+  int unsigned  seed;
+  int unsigned  iterations;
+  int unsigned  hang_cycles;
+  bit           trace_on;
+
+  tb_random     rng;
+  litmus_memory memory;
+  litmus_hart   harts        [LITMUS_HARTS];
+  litmus_shape  shape;
+  litmus_model  model;
+
+  phase_e       phase;
+  int unsigned  iteration;
+  longint       iteration_start;
+  int unsigned  quiet_cycles;
+  int unsigned  next_page;
+  paddr_t       locs         [LITMUS_LOCS];
+  int unsigned  seen         [string];
+  string        forbidden    [$];
+  string        failure;
+  bit           online;
+
+  function new(mem_model_e build);
+    this.build = build;
+    build_name = (build == MM_RVTSO) ? "RVTSO" : "RVWMO";
+    if (!$value$plusargs("TEST=%s", test)) test = "mp";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("ITERS=%d", iterations)) iterations = 300;
+    hang_cycles = 4000;
+    trace_on    = $test$plusargs("TRACE");
+    rng         = new(seed, 0);
+    memory      = new(rng);
+    for (int h = 0; h < LITMUS_HARTS; h++) begin
+      tb_random stream;
+      stream   = new(seed, 1 + h);
+      harts[h] = new(h, stream, build);
+    end
+    phase     = PHASE_SETUP;
+    iteration = 0;
+    next_page = 0;
+    failure   = "";
+    online    = 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Test names
+  // ===========================================================================
+
+  // A test is named shape or shape_variant, for example mp or sb_fence
+  function bit parse(output string name, output string variant);
+    int cut;
+    cut = -1;
+    for (int i = 0; i < test.len(); i++) if (test[i] == "_") cut = i;
+    name    = (cut < 0) ? test : test.substr(0, cut - 1);
+    variant = (cut < 0) ? "plain" : test.substr(cut + 1, test.len() - 1);
+    name    = name.toupper();
+    if (name == "2P2W") name = "2+2W";
+    if (!(name inside {"MP", "SB", "LB", "IRIW", "2+2W"})) return 0;
+    return variant inside {"plain", "fence", "tso", "aqrl"};
+  endfunction
+
+  // ===========================================================================
+  // Known tables
+  // ===========================================================================
+
+  // Published results for the relaxed outcome of each shape, used only to
+  // check the enumeration: 1 where the build allows it
+  function bit published(string name, string variant);
+    if (variant != "plain") return (name == "SB" && variant == "tso");
+    if (name == "SB") return 1;
+    return build == MM_RVWMO;
+  endfunction
+
+  function bit check_model(litmus_shape s, litmus_model m);
+    bit want;
+    bit got;
+    want = published(s.name, s.variant);
+    got    = m.allowed.exists(s.relaxed_key);
+    if (want != got) begin
+      string model_word;
+      string table_word;
+      model_word = got ? "allowed" : "forbidden";
+      table_word = want ? "allows" : "forbids";
+      $display("ERROR model: %s %s gives the relaxed outcome {%s} %s, the published table %s it",
+               s.title(), build_name, s.relaxed_key, model_word, table_word);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Every shape and variant, for the model test
+  function bit model_tables();
+    string names   [5] = '{"MP", "SB", "LB", "IRIW", "2+2W"};
+    string variants[4] = '{"plain", "fence", "tso", "aqrl"};
+    bit    ok;
+    ok = 1'b1;
+    foreach (names[n]) begin
+      foreach (variants[v]) begin
+        litmus_shape s;
+        litmus_model m;
+        string       list;
+        string       verdict;
+        s = litmus_build(names[n], variants[v]);
+        m = new(build);
+        m.enumerate(s);
+        if (!check_model(s, m)) ok = 1'b0;
+        list    = "";
+        verdict = m.allowed.exists(s.relaxed_key) ? "allowed" : "forbidden";
+        foreach (m.allowed[k]) list = {list, (list == "") ? "" : " | ", k};
+        $display("model %s %s: %0d orders, %0d outcomes, relaxed %s: {%s}", s.title(), build_name,
+                 m.orders_checked, m.allowed.size(), verdict, list);
+      end
+    end
+    return ok;
+  endfunction
+
+  // ===========================================================================
+  // Iterations
+  // ===========================================================================
+
+  // Two fresh locations, on one line or on two
+  function void setup_iteration();
+    line_addr_t lines[$];
+    paddr_t     page;
+    litmus_op_t listing[$];
+    vaddr_t     vas[$];
+    longint     first;
+
+    litmus_clear();
+    memory.draw_timing();
+    page = paddr_t'(64'h0010_0000 + 64'(next_page) * 64'h1000);
+    next_page++;
+    if (rng.chance(25)) begin
+      locs[0] = page + paddr_t'(8 * rng.range(0, 3));
+      locs[1] = page + paddr_t'(32 + 8 * rng.range(0, 3));
+      lines.push_back(locs[0][PA_W-1:LINE_OFS_W]);
+    end else begin
+      locs[0] = page + paddr_t'(64 * rng.range(0, 7));
+      locs[1] = page + paddr_t'(512 + 64 * rng.range(0, 7));
+      lines.push_back(locs[0][PA_W-1:LINE_OFS_W]);
+      lines.push_back(locs[1][PA_W-1:LINE_OFS_W]);
+    end
+    memory.set_lines(lines, locs);
+
+    first = tb_cycle + 2;
+    for (int h = 0; h < LITMUS_HARTS; h++) begin
+      listing.delete();
+      vas.delete();
+      foreach (shape.threads[h][i]) begin
+        listing.push_back(shape.threads[h][i]);
+        vas.push_back(vaddr_t'(locs[shape.threads[h][i].loc]));
+      end
+      harts[h].draw_timing();
+      harts[h].load_program(listing, vas, first + longint'(rng.range(0, 12)));
+    end
+    for (int t = LITMUS_HARTS; t < LITMUS_THREADS; t++) begin
+      foreach (shape.threads[t][i]) begin
+        memory.inject(first + longint'(rng.range(0, 40)), locs[shape.threads[t][i].loc],
+                      xdata_t'(shape.threads[t][i].value), t);
+      end
+    end
+    iteration_start = tb_cycle;
+    quiet_cycles    = 0;
+    litmus_note($sformatf("iteration %0d: x at %h, y at %h", iteration, locs[0], locs[1]));
+  endfunction
+
+  function string outcome();
+    longint values [];
+    longint final_memory [LITMUS_LOCS];
+    values = new[shape.regs];
+    foreach (values[r]) begin
+      values[r] = 0;
+      for (int h = 0; h < LITMUS_HARTS; h++) begin
+        if (harts[h].results.exists(r)) values[r] = harts[h].results[r];
+      end
+    end
+    foreach (locs[l]) final_memory[l] = longint'(memory.mem.read_dword(locs[l]));
+    return litmus_key(values, final_memory);
+  endfunction
+
+  function void finish_iteration();
+    string key;
+    key = outcome();
+    if (!seen.exists(key)) seen[key] = 0;
+    seen[key]++;
+    if (!model.allowed.exists(key)) begin
+      forbidden.push_back(key);
+      if (forbidden.size() == 1) begin
+        $display("ERROR iteration %0d (seed %0d): forbidden outcome {%s}", iteration, seed, key);
+        litmus_dump();
+        failure = $sformatf("forbidden {%s} in iteration %0d", key, iteration);
+      end
+    end
+  endfunction
+
+  function bit harts_done();
+    for (int h = 0; h < LITMUS_HARTS; h++) if (!harts[h].program_done()) return 0;
+    return 1;
+  endfunction
+
+  // Drained once both LSUs show empty queues and a CSB with no entry in use
+  function bit drained();
+    for (int h = 0; h < LITMUS_HARTS; h++) begin
+      if (!harts[h].status_seen || harts[h].status[23:0] != '0) return 0;
+    end
+    return memory.quiet();
+  endfunction
+
+  // ===========================================================================
+  // One clock cycle
+  // ===========================================================================
+
+  function void step(tb_sample_t [LITMUS_HARTS-1:0] s, tb_drive_t [LITMUS_HARTS-1:0] d,
+                     output tb_drive_t [LITMUS_HARTS-1:0] next);
+    bit poll;
+    tb_cycle++;
+
+    for (int h = 0; h < LITMUS_HARTS; h++) begin
+      memory.observe(h, s[h], d[h]);
+      harts[h].observe(s[h], d[h]);
+    end
+
+    if (memory.online[0] && memory.online[1]) online = 1'b1;
+    poll = 1'b0;
+    case (phase)
+      PHASE_SETUP: begin
+        if (online) begin
+          setup_iteration();
+          phase = PHASE_RUN;
+        end
+      end
+      PHASE_RUN: begin
+        if (harts_done()) begin
+          phase = PHASE_DRAIN;
+          for (int h = 0; h < LITMUS_HARTS; h++) harts[h].status_seen = 1'b0;
+        end
+      end
+      PHASE_DRAIN: begin
+        poll = 1'b1;
+        if (drained()) begin
+          quiet_cycles++;
+          if (quiet_cycles >= 2) begin
+            finish_iteration();
+            iteration++;
+            if (iteration >= iterations || forbidden.size() != 0 || tb_errors != 0) begin
+              phase = PHASE_DONE;
+            end else begin
+              setup_iteration();
+              phase = PHASE_RUN;
+            end
+          end
+        end else begin
+          quiet_cycles = 0;
+        end
+      end
+      default: ;
+    endcase
+
+    if (phase != PHASE_DONE && phase != PHASE_SETUP &&
+        tb_cycle - iteration_start > longint'(hang_cycles)) begin
+      $display("ERROR iteration %0d (seed %0d): no end after %0d cycles", iteration, seed,
+               hang_cycles);
+      litmus_dump();
+      for (int h = 0; h < LITMUS_HARTS; h++) begin
+        foreach (harts[h].q[i]) begin
+          $display("  hart %0d ROB %s done %0b", h, harts[h].describe(harts[h].q[i]),
+                   harts[h].q[i].completed);
+        end
+      end
+      failure = $sformatf("hang in iteration %0d", iteration);
+      phase   = PHASE_DONE;
+    end
+
+    for (int h = 0; h < LITMUS_HARTS; h++) harts[h].decide(poll);
+    memory.decide();
+
+    for (int h = 0; h < LITMUS_HARTS; h++) begin
+      next[h] = '0;
+      harts[h].drive(next[h]);
+      memory.drive(h, next[h]);
+    end
+  endfunction
+
+  function bit finished();
+    return phase == PHASE_DONE;
+  endfunction
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+
+  function string allowed_line();
+    string list;
+    string counts;
+    list   = "";
+    counts = "";
+    foreach (model.allowed[k]) begin
+      list   = {list, (list == "") ? "" : " | ", k};
+      counts = {counts, (counts == "") ? "" : ", ",
+                $sformatf("%0d", seen.exists(k) ? seen[k] : 0)};
+    end
+    return $sformatf("litmus %s %s allowed {%s}: seen %s in %0d iterations", shape.title(),
+                     build_name, list, counts, iteration);
+  endfunction
+
+  function void report();
+    int unsigned replays;
+    int unsigned flushes;
+    replays = 0;
+    flushes = 0;
+    for (int h = 0; h < LITMUS_HARTS; h++) begin
+      replays += harts[h].replays;
+      flushes += harts[h].flushes;
+    end
+    $display("%s", allowed_line());
+    $display("INFO  L1D: %0d hits, %0d misses, %0d refused, %0d writes, %0d invalidations, %0d evictions, %0d atomics; %0d replay requests, %0d flushes",
+             memory.hits, memory.misses, memory.refusals, memory.writes_done,
+             memory.invalidations, memory.evictions, memory.atomics, replays, flushes);
+  endfunction
+
+endclass

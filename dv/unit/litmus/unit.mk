@@ -1,0 +1,18 @@
+# =============================================================================
+# unit.mk : two-hart litmus testbench
+# =============================================================================
+
+LITMUS_FILES := $(addprefix unit/litmus/,litmus_pkg.sv tb_litmus.sv)
+LITMUS_DEPS  := $(LITMUS_FILES) $(wildcard unit/litmus/*.svh) tb/tb_pkg.sv \
+                tb/tb_protocol_checker.sv $(wildcard tb/*.svh)
+LITMUS_FLAGS := $(subst --top-module tb_top,--top-module tb_litmus,$(VFLAGS))
+
+UNIT_BINS += $(BUILD_DIR)/unit_litmus/RVWMO/Vtb $(BUILD_DIR)/unit_litmus/RVTSO/Vtb
+
+$(BUILD_DIR)/unit_litmus/%/Vtb: $(LITMUS_DEPS) $(RTL_FILES) $(RTL_LIST) Makefile unit/litmus/unit.mk
+	@mkdir -p $(BUILD_DIR)/unit_litmus/$*
+	@echo "verilator litmus $*"
+	@cd $(ROOT) && $(VERILATOR) $(LITMUS_FLAGS) $(RTL_WAIVE) -f rtl/hw_lsu.f -Idv/tb \
+	  -Idv/unit/litmus dv/tb/tb_pkg.sv $(addprefix dv/,$(LITMUS_FILES)) dv/tb/tb_protocol_checker.sv \
+	  -GMemModel="$(MM_$*)" -Mdir $(BUILD_DIR)/unit_litmus/$* \
+	  > $(BUILD_DIR)/unit_litmus/$*/build.log 2>&1 || { tail -40 $(BUILD_DIR)/unit_litmus/$*/build.log; exit 1; }
