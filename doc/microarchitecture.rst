@@ -83,6 +83,7 @@ Module                Directory     Job
 ``hw_lsu_csr``        ``rtl/top``   control, status and event counters
 ``hw_lsu_ssp``        ``rtl/ssp``   SSIT, LFST, training and clearing
 ``hw_ram_1rw``        ``rtl/ram``   one-port RAM wrapper
+``hw_onehot_mux``     ``rtl/lib``   AND-OR multiplexer under a one-hot select
 ``hw_lsu_lq``         ``rtl/lq``    LQ pointers, owed bits, miss data, late
                                     port
 ``hw_lsu_lq_entry``   ``rtl/lq``    state of one LQ entry
@@ -364,8 +365,9 @@ Each of the four SSIT copies is a ``hw_ram_1rw`` of ``SSIT_DEPTH`` words of
 that define the wrapper holds a behavioral model, and it stops elaboration
 when the array would exceed 4,096 bits without a macro. A copy is read in D0
 and its data is used in D1 only, because the macro's output is not held
-after an idle cycle. A training write writes all four copies in the same
-cycle. The valid bits are flops so that a clear takes one cycle, and RAM
+after an idle cycle. A training read uses two copies that the dispatch group
+leaves idle (Section 6.4), and a training write writes all four copies in the
+same cycle. The valid bits are flops so that a clear takes one cycle, and RAM
 contents are never used without them.
 
 5. Disambiguation and forwarding
@@ -509,24 +511,29 @@ while the named entry is still an older, valid, unresolved store.
 ------------
 
 A violation trains the SSIT entries of the load's PC and the store's PC. When
-both store pipes find the chosen load, the younger store trains. The
-training runs in the cycles below.
+both store pipes find the chosen load, the younger store trains. The request
+is registered and then runs in the steps below.
 
-#. Read. The entries of the load and the store are read from SSIT copies 0
-   and 1.
-#. Decide and first write. If neither has a set, the load's entry gets a new
-   set number. If one has a set, the other joins it. If both have sets, the
-   entry with the larger number takes the smaller one. Nothing is written
-   when both already share a set.
+#. Read. The entries of the load and the store are read from the first two
+   SSIT copies that the dispatch group of that cycle does not read. The
+   predictor raises its hold in the same cycle. If fewer than two copies are
+   idle, the read is made again in the next cycle, in which the hold keeps
+   every copy idle.
+#. Decide and first write, in the cycle after the read. If neither entry has
+   a set, the load's entry gets a new set number. If one has a set, the other
+   joins it. If both have sets, the entry with the larger number takes the
+   smaller one. Nothing is written when both already share a set.
 #. Second write, only for a new set, in which the store's entry gets the same
-   number.
+   number. The predictor raises its hold again in the decide cycle.
 
-Each write cycle writes all four copies. The predictor raises its hold in the
-cycle before the read and before each write, so the registered dispatch ready
-is low and no slot uses the RAM or the D1 logic in those cycles. New set
-numbers come from a counter that wraps at ``LFST_DEPTH``. One training request
-waits while another runs, and a request that arrives while one is waiting is
-dropped.
+Each write cycle writes all four copies, and the registered dispatch ready is
+low in every write cycle, so no slot reads the RAM then. The D1 stage of a
+group dispatched in the read cycle runs in the decide cycle on copies of its
+own. Dispatch is therefore held for one cycle per write, that is one cycle
+when a set is joined or merged and two for a new set, plus one cycle when the
+read found fewer than two idle copies. New set numbers come from a counter
+that wraps at ``LFST_DEPTH``. One training request waits while another runs,
+and a request that arrives while one is waiting is dropped.
 
 6.5 Clearing
 ------------
@@ -534,6 +541,26 @@ dropped.
 Every ``CTRL`` clear period (zero disables it) all SSIT valid bits and every
 LFST entry are cleared in one cycle. Stores that write the LFST in that cycle
 still enter it.
+
+6.6 False waits
+---------------
+
+The forwarding unit keeps one bit per LQ index. The bit is set when a pass of
+that index parks with ``WAIT_DEP`` in L3, and it is read and cleared when the
+next pass of the index reaches L2. That pass is the replay after the wait, or
+the first pass of a new load in the index when the waiting load was killed,
+which the pipe tells apart by its ``dep_waited`` flag.
+
+On the replay the predicted store is compared with the load as in the search
+of Section 5.2, on the page offset and byte mask in L1 and on the physical
+page in L2, but without the age and valid qualifiers. A store that has left
+the SQ keeps its address in its entry until the entry is allocated again, so
+the compare holds for it as well. The result is registered to L4, and the
+false-wait event is raised there for a live pass with ``dep_waited`` when the
+store did not overlap. The count is exact unless the store's entry has been
+allocated to a later store before the replay reaches L2, which needs a replay
+delayed beyond the reuse delay of Section 4.5. Such a wait is not counted
+while the later store is still in the entry.
 
 7. Violations and recovery
 ==========================
