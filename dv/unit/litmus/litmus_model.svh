@@ -136,6 +136,8 @@ function automatic litmus_shape litmus_build(string name, string variant);
       s.relaxed_key = aqrl_on ? "r0=1 r1=0 r2=1 r3=0 x=1 y=1" : "r0=1 r1=1 x=1 y=1";
     end
     "IRIW": begin
+      // Both LSUs read, and the two writers are agents of the memory model
+      // whose stores invalidate the line in both harts
       for (int t = 0; t < 2; t++) begin
         s.load(t, t, aqrl_on, aqrl_on);
         if (fence_on) s.fence(t, FenceR, FenceR);

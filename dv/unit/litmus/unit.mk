@@ -5,7 +5,10 @@
 LITMUS_FILES := $(addprefix unit/litmus/,litmus_pkg.sv tb_litmus.sv)
 LITMUS_DEPS  := $(LITMUS_FILES) $(wildcard unit/litmus/*.svh) tb/tb_pkg.sv \
                 tb/tb_protocol_checker.sv $(wildcard tb/*.svh)
-LITMUS_FLAGS := $(subst --top-module tb_top,--top-module tb_litmus,$(VFLAGS))
+# Two instances at -O0 simulate about 270 cycles a second, so the model code
+# is compiled at -O1, which is about eight times faster for a longer build.
+LITMUS_FLAGS := $(subst OPT_GLOBAL=-O0,OPT_GLOBAL=-O1,$(subst OPT_FAST=-O0,OPT_FAST=-O1,\
+                $(subst --top-module tb_top,--top-module tb_litmus,$(VFLAGS))))
 
 UNIT_BINS += $(BUILD_DIR)/unit_litmus/RVWMO/Vtb $(BUILD_DIR)/unit_litmus/RVTSO/Vtb
 
