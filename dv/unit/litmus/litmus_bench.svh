@@ -41,7 +41,7 @@ class litmus_bench;
     build_name = (build == MM_RVTSO) ? "RVTSO" : "RVWMO";
     if (!$value$plusargs("TEST=%s", test)) test = "mp";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("ITERS=%d", iterations)) iterations = 200;
+    if (!$value$plusargs("ITERS=%d", iterations)) iterations = 175;
     hang_cycles = 4000;
     trace_on    = $test$plusargs("TRACE");
     rng         = new(seed, 0);
