@@ -48,7 +48,7 @@ $(BUILD_DIR)/%/Vtb: $(TB_DEPS) $(RTL_FILES) $(RTL_LIST) Makefile
 	  > $(BUILD_DIR)/$*/build.log 2>&1 || { tail -40 $(BUILD_DIR)/$*/build.log; exit 1; }
 
 test:
-	@$(MAKE) --no-print-directory -j 2 build
+	@$(MAKE) --no-print-directory -j 4 build
 	@./run_tests.sh $(BUILD_DIR) tests/test_list.txt tests/known_issues.txt $(BUILDS)
 
 clean:

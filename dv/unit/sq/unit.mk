@@ -3,10 +3,8 @@
 # =============================================================================
 
 SQ_UNIT_DIR   := $(BUILD_DIR)/unit_sq
-SQ_UNIT_RTL   := rtl/hw_lsu_pkg.sv rtl/sq/hw_lsu_sq.sv rtl/sq/hw_lsu_sq_pick.sv \
-                 rtl/sq/hw_lsu_fwd.sv rtl/sq/hw_lsu_fwd_pipe.sv
 SQ_UNIT_TB    := dv/tb/tb_sys_if.sv dv/unit/sq/tb_sq_pkg.sv dv/unit/sq/tb_sq_top.sv
-SQ_UNIT_DEPS  := $(addprefix $(ROOT)/,$(SQ_UNIT_RTL) $(SQ_UNIT_TB)) \
+SQ_UNIT_DEPS  := $(addprefix $(ROOT)/,$(SQ_UNIT_TB)) $(RTL_FILES) \
                  $(wildcard unit/sq/*.svh) tb/tb_random.svh unit/sq/unit.mk
 
 UNIT_BINS     += $(SQ_UNIT_DIR)/RVWMO/Vtb $(SQ_UNIT_DIR)/RVTSO/Vtb
@@ -18,6 +16,6 @@ $(SQ_UNIT_DIR)/%/Vtb: $(SQ_UNIT_DEPS) $(RTL_LIST)
 	@echo "verilator unit_sq $*"
 	@cd $(ROOT) && $(VERILATOR) $(filter-out --top-module tb_top,$(VFLAGS)) --top-module tb_sq_top \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-	  $(RTL_WAIVE) +incdir+rtl/include -Idv/tb -Idv/unit/sq $(SQ_UNIT_RTL) $(SQ_UNIT_TB) \
+	  $(RTL_WAIVE) -f rtl/hw_lsu.f -Idv/tb -Idv/unit/sq $(SQ_UNIT_TB) \
 	  -GMemModel="$(MM_$*)" -Mdir $(SQ_UNIT_DIR)/$* \
 	  > $(SQ_UNIT_DIR)/$*/build.log 2>&1 || { tail -40 $(SQ_UNIT_DIR)/$*/build.log; exit 1; }
