@@ -206,15 +206,21 @@ Microarchitecture Specification*.
        reason found only there (store data not written, partial SQ or CSB
        overlap, MSHRs busy, a barrier), and an LR or split load parked for
        the ROB head. Each such squash cost a full flush, and when the parking
-       load was the oldest match it also hid the next-oldest violator.
+       load was the oldest match it also hid the next-oldest violator. A load
+       in L2, L3 or L4 that forwarded from a store younger than the resolving
+       store was squashed as well, because its forward was not yet recorded in
+       its entry.
      - Medium (target 3)
      - LRs and split loads leave the search. The loads in L2 and L3 are kept
        apart from the LQ candidates until S3, where a pass that took no data
-       is dropped before the oldest candidate is chosen. Section "Violations
-       and recovery".
+       or forwarded from a store no older than every store it matched is
+       dropped before the oldest candidate is chosen. An entry in L4 is
+       compared with the forward of its pass. Section "Violations and
+       recovery".
      - ``dv test squash_wait_data``, ``squash_partial``, ``squash_csb``,
        ``squash_mshr``, ``squash_barrier``, ``squash_lr``,
-       ``squash_random`` and ``lq/violation_parking_loads``
+       ``squash_forward``, ``squash_random`` and
+       ``lq/violation_parking_loads``
    * - DR-22
      - A load younger than a barrier sent its L1D request, which was then
        killed in L2. Held loads used L1D request slots, and a load replayed

@@ -593,7 +593,9 @@ search-finished flag set and is no older than the store's ``lq_tail``. A
 match needs the same physical doubleword and an overlapping byte mask. A load
 that forwarded from the store itself or from a younger store read the right
 value and is excluded, while a forwarding store that has left the SQ counts
-as older. The loads in L2 of both load pipes are compared as well, because
+as older. An entry in L4 records its forward only at the end of the stage,
+so the forward of its pass is used for this test when the pass is done. The
+loads in L2 of both load pipes are compared as well, because
 they sampled the SQ before the store's address was visible and are not yet
 recorded. Entries that retire or are killed in the same cycle are not
 candidates.
@@ -628,10 +630,22 @@ LQ               oldest matching entry not in never
                  L3, or invalidation squash
                  of Section 9.2
 L2 of pipe *p*   the load in L2 of the pipe   its L3 pass takes no data
-                                              (``l3_park_o``)
+                                              (``l3_park_o``) or forwards
+                                              from a newer store
 L3 of pipe *p*   the LQ entry in L3 of the    its L4 outcome is neither
-                 pipe                         done nor ``WAIT_MISS``
+                 pipe                         done nor ``WAIT_MISS``, or
+                                              it forwarded from a newer
+                                              store
 ================ ============================ ============================
+
+A pipe candidate has not yet recorded its forward, so each one carries the
+store pipes that it matched, and the SQ age of every searching store is
+registered with the SQ head of S2. A store is newer when the forwarding store
+is that store or a younger one, measured from that head. A candidate is
+dropped when its pass forwarded from a store that is newer than every store
+it matched. The forward of an L2 candidate is the forwarding result in L3
+(``fwd_result``), and that of an L3 candidate is the L4 outcome. The compare
+starts from registered values and runs beside the L1D response path.
 
 An L3 pass takes no data when it parks for a replay or for the ROB head,
 including a request that the L1D refuses and a hit or miss dropped by an

@@ -231,6 +231,7 @@ module hw_lsu
     .l2_i           (ld_l2),
     .l2_wait_i      (fwd_l2_wait),
     .l3_park_i      (ld_l3_park),
+    .l3_fwd_i       (fwd_result),
     .l4_i           (ld_l4),
     .sq_head_i      (sq_head),
     .sq_view_i      (sq_view),

@@ -36,6 +36,7 @@ module hw_lsu_lq
     input  ld_l2_t      [LD_PIPES-1:0] l2_i,
     input  logic        [LD_PIPES-1:0] l2_wait_i,
     input  ld_park_t    [LD_PIPES-1:0] l3_park_i,
+    input  fwd_result_t [LD_PIPES-1:0] l3_fwd_i,
     input  ld_l4_t      [LD_PIPES-1:0] l4_i,
 
     // Wake sources
@@ -378,6 +379,7 @@ module hw_lsu_lq
       .l2_wait_i     (l2_wait_i),
       .park_i        (park),
       .l3_park_i     (l3_park_i),
+      .l3_fwd_i      (l3_fwd_i),
       .l4_i          (l4_i),
       .late_i        (late_load),
       .late_idx_i    (late_idx),

@@ -43,10 +43,11 @@ module hw_lsu_lq_search
     input line_addr_t                inv_line_i,
 
     // Loads that will search the SQ again or take no data in this pass
-    input logic     [LD_PIPES-1:0] l2_wait_i,
-    input logic     [LQ_DEPTH-1:0] park_i,
-    input ld_park_t [LD_PIPES-1:0] l3_park_i,
-    input ld_l4_t   [LD_PIPES-1:0] l4_i,
+    input logic        [LD_PIPES-1:0] l2_wait_i,
+    input logic        [LQ_DEPTH-1:0] park_i,
+    input ld_park_t    [LD_PIPES-1:0] l3_park_i,
+    input fwd_result_t [LD_PIPES-1:0] l3_fwd_i,
+    input ld_l4_t      [LD_PIPES-1:0] l4_i,
 
     // Result taken for the late port
     input logic    late_i,
@@ -97,6 +98,8 @@ module hw_lsu_lq_search
   lq_ptr_t    [LD_PIPES-1:0]               l3_ptr_q;
   entry_vec_t [LD_PIPES-1:0]               l3_entry;
   entry_vec_t                              in_l3;
+  sq_age_t    [LD_PIPES-1:0]               l4_fwd_age;
+  entry_vec_t [ST_PIPES-1:0]               l4_fwd_newer;
 
   // A store that has left the SQ is older than every store still searching
   always_comb begin
@@ -127,6 +130,20 @@ module hw_lsu_lq_search
     end
   end
 
+  // A load in L4 writes its forward to the entry only at the end of the stage
+  always_comb begin
+    l4_fwd_newer = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      l4_fwd_age[p] = sq_age(l4_i[p].fwd_sq, sq_head_i);
+      for (int q = 0; q < ST_PIPES; q++) begin
+        if (l4_i[p].valid && l4_i[p].done && l4_i[p].fwd_valid
+            && (l4_fwd_age[p] < sq_age_t'(SQ_DEPTH)) && (l4_fwd_age[p] >= store_age[q])) begin
+          l4_fwd_newer[q][l4_i[p].lq_ptr.idx] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar q = 0; q < ST_PIPES; q++) begin : g_store
     entry_vec_t entry_hit;
 
@@ -140,7 +157,8 @@ module hw_lsu_lq_search
                     && (age_i[i] >= first_age[q])
                     && (dw_i[i] == st_search_i[q].dw_addr)
                     && overlap(mask_i[i], st_search_i[q].mask) &&
-            !(fwd_valid_i[i] && (fwd_age[i] < sq_age_t'(SQ_DEPTH)) && (fwd_age[i] >= store_age[q]));
+            !(fwd_valid_i[i] && (fwd_age[i] < sq_age_t'(SQ_DEPTH)) &&
+              (fwd_age[i] >= store_age[q])) && !l4_fwd_newer[q][i];
       end
     end
 
@@ -255,20 +273,24 @@ module hw_lsu_lq_search
     ssp_train_t train;
   } cand_out_t;
 
-  entry_vec_t                           candidate;
-  entry_vec_t                           any_violation;
-  logic       [         0:0]            pick_valid;
-  entry_vec_t [         0:0]            pick;
-  lq_ptr_t    [         0:0]            pick_ptr;
-  logic       [ST_PIPES-1:0]            store_hit;
-  logic                                 second_younger;
-  cand_t      [   CANDS-1:0]            cand;
-  lq_age_t    [   CANDS-1:0]            cand_age;
-  cand_out_t  [   CANDS-1:0]            cand_d;
-  cand_out_t  [   CANDS-1:0]            cand_q;
-  logic       [   CANDS-1:0][CANDS-1:0] older_d;
-  logic       [   CANDS-1:0][CANDS-1:0] older_q;
-  lq_idx_t    [   CANDS-1:0]            cand_idx_q;
+  entry_vec_t                              candidate;
+  entry_vec_t                              any_violation;
+  logic       [         0:0]               pick_valid;
+  entry_vec_t [         0:0]               pick;
+  lq_ptr_t    [         0:0]               pick_ptr;
+  logic       [ST_PIPES-1:0]               store_hit;
+  logic                                    second_younger;
+  cand_t      [   CANDS-1:0]               cand;
+  lq_age_t    [   CANDS-1:0]               cand_age;
+  cand_out_t  [   CANDS-1:0]               cand_d;
+  cand_out_t  [   CANDS-1:0]               cand_q;
+  logic       [   CANDS-1:0][   CANDS-1:0] older_d;
+  logic       [   CANDS-1:0][   CANDS-1:0] older_q;
+  lq_idx_t    [   CANDS-1:0]               cand_idx_q;
+  logic       [   CANDS-1:0][ST_PIPES-1:0] cand_hit_d;
+  logic       [   CANDS-1:0][ST_PIPES-1:0] cand_hit_q;
+  sq_age_t    [ST_PIPES-1:0]               store_age_q;
+  sq_ptr_t                                 sq_head_q;
 
   // Training uses the younger store when both pipes hit the load
   function automatic ssit_idx_t train_store(logic [ST_PIPES-1:0] hit);
@@ -310,6 +332,7 @@ module hw_lsu_lq_search
     cand[0].violation = (any_violation & pick[0]) != '0;
     cand[0].store_idx = train_store(store_hit);
     cand_age[0]       = lq_age(pick_ptr[0], head_i);
+    cand_hit_d[0]     = store_hit;
 
     for (int p = 0; p < LD_PIPES; p++) begin
       cand[1+p].valid = l2_hit[p] != '0;
@@ -317,12 +340,14 @@ module hw_lsu_lq_search
       cand[1+p].violation = 1'b1;
       cand[1+p].store_idx = train_store(l2_hit[p]);
       cand_age[1+p] = l2_age[p];
+      cand_hit_d[1+p] = l2_hit[p];
 
       cand[1+LD_PIPES+p].valid = l3_hit[p] != '0;
       cand[1+LD_PIPES+p].idx = l3_ptr_q[p].idx;
       cand[1+LD_PIPES+p].violation = 1'b1;
       cand[1+LD_PIPES+p].store_idx = train_store(l3_hit[p]);
       cand_age[1+LD_PIPES+p] = lq_age(l3_ptr_q[p], head_i);
+      cand_hit_d[1+LD_PIPES+p] = l3_hit[p];
     end
   end
 
@@ -373,6 +398,20 @@ module hw_lsu_lq_search
     end
   end
 
+  // Store ages stay measured from the S2 head, so a commit between S2 and S3
+  // cannot reorder them against the forwarding store
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_hit_q  <= '0;
+      store_age_q <= '0;
+      sq_head_q   <= '0;
+    end else begin
+      cand_hit_q  <= cand_hit_d;
+      store_age_q <= store_age;
+      sq_head_q   <= sq_head_i;
+    end
+  end
+
   // ===========================================================================
   // S3: drop passes without data and report the oldest
   // ===========================================================================
@@ -380,8 +419,12 @@ module hw_lsu_lq_search
   // The L2 candidates are in L3 now and the L3 candidates in L4. A pass that
   // parks or waits for the ROB head took no data and searches again or runs at
   // the head. A candidate that a flush kills in this cycle needs no request.
-  logic [CANDS-1:0] cand_valid;
-  logic [CANDS-1:0] took_data;
+  logic    [CANDS-1:0] cand_valid;
+  logic    [CANDS-1:0] took_data;
+  logic    [CANDS-1:0] pass_fwd;
+  sq_ptr_t [CANDS-1:0] pass_fwd_ptr;
+  sq_age_t [CANDS-1:0] pass_fwd_age;
+  logic    [CANDS-1:0] violates;
   logic [CANDS-1:0] keep;
   logic [CANDS-1:0] win;
 
@@ -394,10 +437,40 @@ module hw_lsu_lq_search
     end
   end
 
+  // Forward taken by the pass of each pipe candidate
+  always_comb begin
+    pass_fwd[0]     = 1'b0;
+    pass_fwd_ptr[0] = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      pass_fwd[1+p]              = l3_fwd_i[p].from_sq && (l3_fwd_i[p].kind == FWD_DATA);
+      pass_fwd_ptr[1+p]          = l3_fwd_i[p].sq_ptr;
+      pass_fwd[1+LD_PIPES+p]     = l4_i[p].fwd_valid;
+      pass_fwd_ptr[1+LD_PIPES+p] = l4_i[p].fwd_sq;
+    end
+  end
+
+  // A pipe candidate that forwarded from a store no older than every store it
+  // matched read the right bytes. This compare runs from the SQ select flops
+  // in parallel with the L1D response and adds one gate to the keep term.
+  always_comb begin
+    violates[0] = 1'b1;
+    for (int c = 0; c < CANDS; c++) begin
+      pass_fwd_age[c] = sq_age(pass_fwd_ptr[c], sq_head_q);
+    end
+    for (int c = 1; c < CANDS; c++) begin
+      violates[c] = 1'b0;
+      for (int q = 0; q < ST_PIPES; q++) begin
+        violates[c] |= cand_hit_q[c][q]
+                    && !(pass_fwd[c] && (pass_fwd_age[c] < sq_age_t'(SQ_DEPTH))
+                         && (pass_fwd_age[c] >= store_age_q[q]));
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < CANDS; c++) begin
       cand_valid[c] = cand_q[c].valid;
-      keep[c] = cand_valid[c] && took_data[c] &&
+      keep[c] = cand_valid[c] && took_data[c] && violates[c] &&
           !(flush_valid_i && rob_killed(cand_q[c].rob_id, flush_rob_id_i, rob_head_id_i));
     end
     for (int c = 0; c < CANDS; c++) begin
@@ -448,6 +521,7 @@ module hw_lsu_lq_search
   end
 
   `HW_COVER(c_candidate_dropped, (keep != '0) && (cand_valid != keep))
+  `HW_COVER(c_forward_dropped, (cand_valid & took_data & ~violates) != '0)
   `HW_COVER(c_pipe_candidate_wins, (win[0] == 1'b0) && (win != '0))
 
 endmodule

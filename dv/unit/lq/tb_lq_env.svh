@@ -409,6 +409,7 @@ class tb_lq_env;
     vif.l2            = '0;
     vif.l2_wait       = '0;
     vif.l3_park       = '0;
+    vif.l3_fwd        = '0;
     vif.l4            = '0;
     vif.sq_head       = sq_head_q;
     vif.sq_view       = '0;

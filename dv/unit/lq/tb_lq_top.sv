@@ -45,6 +45,7 @@ module tb_lq_top
       .l2_i           (u_if.l2),
       .l2_wait_i      (u_if.l2_wait),
       .l3_park_i      (u_if.l3_park),
+      .l3_fwd_i       (u_if.l3_fwd),
       .l4_i           (u_if.l4),
       .sq_head_i      (u_if.sq_head),
       .sq_view_i      (u_if.sq_view),
