@@ -437,12 +437,14 @@ module hw_lsu_lq_search
     end
   end
 
-  // Forward taken by the pass of each pipe candidate
+  // Forward taken by the pass of each pipe candidate. The L3 term omits the
+  // FWD_DATA check to stay off the SQ data mux, because an SQ wait also parks
+  // the pass and clears took_data.
   always_comb begin
     pass_fwd[0]     = 1'b0;
     pass_fwd_ptr[0] = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      pass_fwd[1+p]              = l3_fwd_i[p].from_sq && (l3_fwd_i[p].kind == FWD_DATA);
+      pass_fwd[1+p]              = l3_fwd_i[p].from_sq;
       pass_fwd_ptr[1+p]          = l3_fwd_i[p].sq_ptr;
       pass_fwd[1+LD_PIPES+p]     = l4_i[p].fwd_valid;
       pass_fwd_ptr[1+LD_PIPES+p] = l4_i[p].fwd_sq;
