@@ -631,20 +631,22 @@ LQ               oldest matching entry not in never
                  of Section 9.2
 L2 of pipe *p*   the load in L2 of the pipe   its L3 pass takes no data
                                               (``l3_park_o``) or forwards
-                                              from a newer store
+                                              from a store no older than
+                                              every matched store
 L3 of pipe *p*   the LQ entry in L3 of the    its L4 outcome is neither
                  pipe                         done nor ``WAIT_MISS``, or
-                                              it forwarded from a newer
+                                              it forwarded from a store no
+                                              older than every matched
                                               store
 ================ ============================ ============================
 
-A pipe candidate has not yet recorded its forward, so each one carries the
-store pipes that it matched, and the SQ age of every searching store is
-registered with the SQ head of S2. A store is newer when the forwarding store
-is that store or a younger one, measured from that head. A candidate is
-dropped when its pass forwarded from a store that is newer than every store
-it matched. The forward of an L2 candidate is the forwarding result in L3
-(``fwd_result``), and that of an L3 candidate is the L4 outcome. The compare
+A pipe candidate has not yet recorded its forward in its entry. Each one
+therefore carries the store pipes that it matched, and the SQ age of each
+searching store is registered together with the SQ head of S2. The candidate
+is dropped when its pass forwarded from an SQ store that is the same as or
+younger than every store it matched, with both ages measured from that head.
+The forward of an L2 candidate is taken from the forwarding result in L3
+(``fwd_result``), and that of an L3 candidate from its L4 outcome. The compare
 starts from registered values and runs beside the L1D response path.
 
 An L3 pass takes no data when it parks for a replay or for the ROB head,
