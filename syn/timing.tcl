@@ -26,11 +26,12 @@ read_sdc $::env(SDC_FILE)
 # Path groups
 # -----------------------------------------------------------------------------
 
-# A path search per unit is slow on the flat netlist, so paths are sorted into
-# groups once: inside each unit, from inputs and to outputs
+# A path search per unit is slow, so paths are sorted into groups once:
+# inside each unit, from inputs and to outputs. Synthesis keeps each unit as a
+# module, so its cells are the children of its instance.
 set groups {}
 foreach unit $units {
-  set cells [get_cells -quiet ${unit}*]
+  set cells [get_cells -quiet ${unit}*/*]
   if {[llength $cells] > 0} {
     group_path -name $unit -from $cells -to $cells
     lappend groups $unit
