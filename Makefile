@@ -8,7 +8,7 @@ FILELIST  := rtl/hw_lsu.f
 export TMPDIR ?= /tmp
 
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants model synth clean
 
 all: lint test elab
 
@@ -53,6 +53,15 @@ elab:
 
 mutants:
 	scripts/mutants.sh run $(BUILD_DIR)/mutants
+
+# -----------------------------------------------------------------------------
+# Synthesis and pre-placement timing of both builds, outside CI
+# -----------------------------------------------------------------------------
+
+synth:
+	@set -e; for b in $(BUILDS); do \
+	  $(MAKE) -C syn synth BUILD=$$b; \
+	done
 
 # -----------------------------------------------------------------------------
 # Murphi models, run outside CI (Debian package rumur)
