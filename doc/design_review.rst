@@ -241,6 +241,16 @@ Microarchitecture Specification*.
      - The check compares the full physical doubleword address, like the
        store violation search in the same cycle. Section "Memory order".
      - ``dv test lq/mark_other_page``
+   * - DR-25
+     - RVWMO: load A waits at the ROB head for miss data, and a younger load
+       B of the same doubleword has written back. The line is invalidated in
+       the cycle that A's miss data arrives. A keeps the new data as the head
+       load, but B was marked only at the end of that cycle and missed the
+       late-port compare, so B retired with the old value.
+     - High
+     - The late-port compare also takes the loads that the invalidation
+       marks in the same cycle. Section "Memory order".
+     - ``dv test lq/inv_mark_late_result``
    * - CSB-1
      - RVWMO: a doubleword store is sent in entry E1, and a word store to the
        same line then allocates E2, which is also sent. The L1D performs E1

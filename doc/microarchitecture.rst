@@ -821,9 +821,13 @@ address, or writes a result on the late port (miss data or an LR result),
 every younger marked load whose bytes it overlaps becomes a squash candidate.
 That compare uses the physical doubleword address and the byte mask, in the
 same cycle and of the same width as the store violation search, so a load of
-another page never squashes a marked load. Only loads are candidates, so an
-LR, SC or AMO that the L1D has performed is never squashed. A matching LR
-reservation is cleared in both builds (Section 9.5).
+another page never squashes a marked load. A late result is compared only in
+the cycle it is taken, and it also sees the loads that an invalidation marks
+in that cycle. The head load keeps miss data that arrives with the
+invalidation of its line, and a younger load marked in that cycle must not
+keep the old value. Only loads are candidates, so an LR, SC or AMO that the
+L1D has performed is never squashed. A matching LR reservation is cleared in
+both builds (Section 9.5).
 
 9.3 Barriers
 ------------

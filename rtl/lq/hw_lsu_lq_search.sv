@@ -189,6 +189,7 @@ module hw_lsu_lq_search
     // executes in L2 or writes a result on the late port
     entry_vec_t [LD_PIPES-1:0] exec_hit;
     entry_vec_t                late_hit;
+    entry_vec_t                late_marked;
     lq_age_t                   late_age;
     dw_addr_t                  late_dw;
 
@@ -210,11 +211,16 @@ module hw_lsu_lq_search
 
     // Miss data or an LR result, read from the entry of the late load
     assign late_age = age_i[late_idx_i];
-    assign late_dw  = dw_i[late_idx_i];
+    assign late_dw = dw_i[late_idx_i];
+
+    // The late result is compared only in the cycle it is taken, so marks set
+    // in that cycle count too. A younger load marked then would otherwise keep
+    // the old value while the ROB-head load takes the new one.
+    assign late_marked = mark_i | inval_hit_o;
 
     always_comb begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        late_hit[i] = late_i && valid_i[i] && mark_i[i] && done_i[i] && load_i[i]
+        late_hit[i] = late_i && valid_i[i] && late_marked[i] && done_i[i] && load_i[i]
                    && (age_i[i] > late_age)
                    && (dw_i[i] == late_dw)
                    && overlap(mask_i[i], mask_i[late_idx_i]);
