@@ -549,9 +549,9 @@ result is correct and a test must accept both.
        ROB head and does not retire in that cycle. RVWMO: the loads are
        marked, and a replay request follows for a marked load when an older
        load that overlaps its bytes executes later, in L2 or by a result on
-       the late port (miss data or an LR result). The compare uses the page
-       offset and the byte mask only, so a load of another page with the
-       same offset can also cause the replay request.
+       the late port (miss data or an LR result). The compare uses the
+       physical doubleword and the byte mask. A late result in the cycle of
+       the invalidation also sees the marks set in that cycle.
    * - An invalidation of a load's line while the load is in L4
      - The load counts as written back, as in the row above.
    * - A flush in the same cycle as dispatch
