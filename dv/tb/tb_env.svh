@@ -18,6 +18,7 @@ class tb_env;
   tb_random     rng;
 
   tb_drive_t    drive_cur;
+  tb_sample_t   last_sample;
   tb_drive_t    last_drive;
   bit           trace_on;
   longint       trace_from;
