@@ -47,20 +47,28 @@ whose line is invalidated.
   atomic results.
 - Two-cycle store queue search on the page offset and then the physical page,
   forwarding to naturally aligned loads that one older store covers, and
-  forwarding from the CSB.
-- Store violation search over the LQ and the loads in L2, with the oldest
-  violator sent to the ROB as a replay request.
+  forwarding from the youngest covering CSB entry.
+- Store violation search over the LQ and the loads in L2 and L3, in which a
+  load that parks without data is dropped in S3 and the oldest remaining
+  violator is sent to the ROB as a replay request.
 - Store-set prediction with a 2,048-entry SSIT in four one-port RAMs, a 64-entry
-  LFST read and written in slot order, training, periodic clearing and three
-  modes (store-set, conservative, speculative).
+  LFST read and written in slot order, set-resolved ordering of the stores of
+  a set, training that holds dispatch one cycle per SSIT write, periodic
+  clearing and three modes (store-set, conservative, speculative).
 - Replay of waiting loads from the LQ with level-based wakes and wake-event
-  bits carried through the pipe, and a response-owed bit per LQ index.
-- A CSB of 16 lines that takes two stores a cycle and sends one 64-byte masked
-  write a cycle without a bubble, with per-build merge and drain rules.
+  bits carried through the pipe, and a response-owed bit per LQ index. A load
+  held by an older barrier is stopped in L0 and sends no L1D request.
+- A CSB of 16 lines that takes two stores a cycle, holds a new entry back
+  while stores still merge into it, and sends one 64-byte masked write a cycle
+  without a bubble. The RVWMO build merges into the unsent entry of a line and
+  sends the oldest ready entry, passing entries that still coalesce. The RVTSO
+  build merges into the youngest entry only and sends first in, first out.
+  With a ready L1D every entry is accepted within 80 cycles of its allocation.
 - FENCE, FENCE.TSO, FENCE.I, LR, SC and AMO at the ROB head, precise page,
   access and misalignment faults, and a head-busy flag for atomics.
-- Invalidation search for both builds, control and status registers and event
-  counters (`sw/hw_lsu_regs.h`).
+- Invalidation search for both builds (RVWMO marks compared on the physical
+  doubleword, RVTSO squash), control and status registers and event counters
+  (`sw/hw_lsu_regs.h`).
 
 The port-level specification is `doc/interface.rst`, the microarchitecture is
 `doc/microarchitecture.rst`, the design review table is `doc/design_review.rst`
@@ -72,6 +80,8 @@ and the Murphi models are described in `doc/model.rst`.
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file, file list `rtl/hw_lsu.f` |
 | `dv/` | top-level testbench, behavioral models, reference model and tests |
+| `dv/unit/` | unit testbenches of the SQ with forwarding and of the LQ, and the two-hart litmus testbench |
+| `dv/tests/cases/` | RISC-V test programs, their trace generator and the committed Spike traces |
 | `dv/mutants/` | the mutant table (deliberate test bugs) |
 | `model/` | Murphi message and pipeline models |
 | `doc/` | specifications in reStructuredText |
@@ -86,11 +96,17 @@ calls `make lint`, `make elab`, `make test` and `make mutants` in that order.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` |
-| `make test` | every top-level test on both builds under Verilator with assertions, ending with one `N passed, N failed` line |
+| `make test` | every top-level, unit and litmus test on both builds under Verilator with assertions, ending with one `N passed, N failed` line |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/ci_units.txt`, each in its own copy of the RTL |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
+| `make -C dv/tests/cases check` | rebuilds the test programs, reruns them on Spike and compares the traces with the committed ones (outside CI) |
+
+The simulation models are compiled with clang where it is installed, because
+it compiles the generated C++ in about two thirds of the time that g++ takes.
+`.ci/run` installs the Debian package clang when no clang is found and prints
+the time of each make target at the end.
 
 ## Measured results
 
