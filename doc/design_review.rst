@@ -237,3 +237,19 @@ Microarchitecture Specification*.
      - The check compares the full physical doubleword address, like the
        store violation search in the same cycle. Section "Memory order".
      - Not yet covered (marked load and an older load of another page)
+   * - DR-25
+     - The CSB accepted the first insert of a committed split store and
+       refused the second. The SQ offered both again, so the first half was
+       written twice, and a store of another hart to those bytes between the
+       two writes was lost.
+     - High
+     - The SQ records that the first half was taken and then offers the
+       second half alone. Section "Memory order".
+     - Not yet covered (split store drain with one free CSB entry)
+   * - DR-26
+     - A split load at the ROB head read its first half, and the second page
+       then faulted. The first half had already reached the L1D.
+     - Medium
+     - The second half is sent first. The first page was translated without
+       a fault by the load's first pass. Section "Memory order".
+     - Not yet covered (split load with a faulting second page)

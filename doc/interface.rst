@@ -168,8 +168,8 @@ The scheduler may issue an operation no earlier than two cycles after D0.
 A load or LR is issued once on either load pipe with ``ld_issue_i`` = {LQ
 pointer, base register value, 12-bit signed offset}. The address is base plus
 the sign-extended offset. ``ld_issue_ready_o[p]`` is a flop. It is lowered for
-one cycle whenever the LQ needs pipe *p* to replay a waiting load, and it is
-low during reset. The LSU replays loads internally, so a load is never issued
+one cycle whenever the LQ needs pipe *p* to replay a waiting load or to run a
+part of a crossing load at the ROB head, and it is low during reset. The LSU replays loads internally, so a load is never issued
 twice.
 
 3.3 Store address and store data
@@ -177,8 +177,8 @@ twice.
 
 A store, SC or AMO is issued once on either store pipe with ``st_issue_i`` =
 {SQ pointer, base, 12-bit signed offset}. ``st_issue_ready_o[p]`` is a flop. It is low in
-every cycle in which the SQ replays a store into pipe *p* after a DTLB miss,
-and during reset.
+every cycle in which the SQ replays a store into pipe *p* after a DTLB miss
+or runs a part of a crossing store at the ROB head, and during reset.
 
 The store data is given once on either store data port, ``st_data_i`` = {SQ
 pointer, 64-bit register value}. It is always accepted, may come before or
@@ -196,8 +196,8 @@ the wakeup. A writeback on a load pipe port is always preceded by its wakeup.
 A load that hits in the L1D, or that is fully contained in one older store
 with data present, writes back in L4, four cycles after issue.
 
-Loads that finish later (miss data) and the results of LR, SC and AMO use the
-late port (``late_wb_valid_o``, ``late_wb_o``). The late port has no wakeup and
+Loads that finish later (miss data), loads that cross a doubleword, and the
+results of LR, SC and AMO use the late port (``late_wb_valid_o``, ``late_wb_o``). The late port has no wakeup and
 is always accepted. Loaded data is zero- or sign-extended to 64 bits. The
 result of an SC is 0 on success and 1 on failure. An AMO returns the old value
 of its memory location, sign-extended for a word AMO.
@@ -213,12 +213,22 @@ its address and data are both present, its violation search has finished and
 it needs no work at the ROB head. Up to two stores are reported a cycle.
 
 Operations finished at the ROB head are reported on ``head_cmpl_valid_o`` with
-``head_cmpl_o`` = {ROB id, exception flag, cause, tval}. These are FENCE and
-FENCE.I (without exception) and every operation that faults. The LSU reports
+``head_cmpl_o`` = {ROB id, exception flag, cause, tval}. These are FENCE,
+FENCE.I and stores that cross a doubleword (without exception), and every
+operation that faults. The LSU reports
 an operation there only while its ROB id equals ``rob_head_id_i``. The ROB
 takes the trap and flushes from the faulting operation. The exception causes
 are the RISC-V codes in the table below, and ``tval`` is the virtual address
 of the byte that faulted.
+
+An access that crosses a doubleword is performed as two parts at the ROB
+head, the part in the first doubleword and the part in the next. A fault of
+the first page is reported with the access address as ``tval``. A fault of the
+second part is reported with the address of the next doubleword, which is
+the first byte of the second page when the access crosses a page. A load or
+store that faults never writes back, never reaches the CSB, and sends no L1D
+request that is not killed. A crossing load writes back only after every
+older store has been written to the L1D.
 
 ========================== ==== =============================================
 Cause                      Code Raised by
@@ -575,4 +585,5 @@ extension chapter.
 ====================
 
 Loads and stores that cross an 8-byte boundary are reported as not built in
-the known-issues list of the README.
+the known-issues list of the README, until the sequence of the
+*Microarchitecture Specification*, section "Misaligned accesses", is built.

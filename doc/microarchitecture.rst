@@ -104,8 +104,9 @@ Module                Directory     Job
 ``hw_lsu_st_pipe``    ``rtl/pipe``  one store address pipe, S0 to S3
 ``hw_lsu_flush_kill`` ``rtl/pipe``  flush kill of every stage of one pipe
 ``hw_lsu_dtlb_port``  ``rtl/pipe``  DTLB request and response of one pipe
-``hw_lsu_order``      ``rtl/order`` fences, atomics, reservation and fault
-                                    reports at the ROB head
+``hw_lsu_order``      ``rtl/order`` fences, atomics, split accesses,
+                                    reservation and fault reports at the
+                                    ROB head
 ===================== ============= ==========================================
 
 The package ``hw_lsu_pkg`` holds every type that crosses a unit boundary and
@@ -248,7 +249,8 @@ Retirement frees up to four LQ entries from the LQ head and marks up to two
 SQ entries committed a cycle. The two oldest committed SQ entries are offered
 to the CSB each cycle in order, and an accepted entry leaves the SQ. The
 second is accepted only with the first. A committed SC or AMO leaves alone
-and without a CSB insert, because the L1D has already performed it.
+and without a CSB insert, because the L1D has already performed it. A
+committed split store leaves alone with one insert per half (Section 9.6).
 
 A store merges into an open CSB entry of the same line or takes a free
 entry, by the rules of Section 9.1, and two inserts to one line in the same
@@ -308,8 +310,9 @@ The page and offset fields hold the physical address, written at the end of
 L2, once the load is translated. After a DTLB miss or a fault the translated
 flag is cleared and the fields hold the virtual address that L4 returns. A
 replay therefore needs no other copy of the address, and a fault is reported
-with its virtual address. The blocked flag records that the last pass found
-the index owed or the L1D offline in L1.
+with its virtual address. A split load is never marked translated and keeps
+its virtual address from L4 as well (Section 9.6). The blocked flag records
+that the last pass found the index owed or the L1D offline in L1.
 
 4.3 Store queue entry
 ---------------------
@@ -321,7 +324,8 @@ Group        Fields
 ============ =================================================================
 Operation    valid, committed, op, size, ROB id, wrap bit, ``lq_tail``, SSIT
              index, predecessor pointer and valid from D1
-Address      page (virtual until translated, physical after), page offset,
+Address      page (virtual until translated, physical after, always
+             virtual for a split store), page offset,
              byte mask of the first doubleword, split, exception and cause,
              DTLB wait and ready, address valid
 Data         data valid, 64-bit data as written
@@ -334,6 +338,11 @@ Every entry is shown to the LQ, the forwarding unit and the predictor as an
 never shows the data of an SC or AMO as valid, because that data is an
 operand and not the value of memory. A load that overlaps such an entry
 therefore waits until the entry leaves.
+
+Besides the entries, the SQ holds one split page register with the two
+physical pages of the split store that the ordering unit last finished, and
+a flag that records that the CSB has taken the first half of the split store
+at the SQ head.
 
 4.4 Response-owed bits
 ----------------------
@@ -784,6 +793,11 @@ AMO                 SQ entry has address and data, drained,   late port
                     L1D online
 SC, reserved        as for an AMO                             late port
 SC, not reserved    SQ entry has address and data             late port, 1
+Split load          parked with ``WAIT_HEAD``, drained, L1D   late port
+                    online, then two halves (Section 9.6)
+Split store         SQ entry has address and data, no         completion
+                    committed store in the SQ, then two
+                    halves (Section 9.6)
 =================== ========================================= ================
 
 An LR, AMO or SC that may reach the L1D is armed first. Head busy rises in
@@ -808,12 +822,74 @@ Otherwise the SC fails locally with result 1 and sends no L1D request.
 9.6 Misaligned accesses
 -----------------------
 
-A load or store that crosses a doubleword is marked split in L0 or S0. A
-split load parks with ``WAIT_HEAD``, and a split store is not reported
-complete by the SQ. Both are left to the ordering unit, whose execution of
-split accesses as two halves is not built (Section 12). A misaligned LR raises
+A load or store that crosses a doubleword is marked split in L0 or S0 and is
+executed at the ROB head as two aligned halves. The first half holds the bytes
+from the access address to the end of its doubleword, and the second half the
+remaining bytes, from the start of the next doubleword. The second half lies
+in the same line, in the next line, or in the next page when the access starts
+in the last doubleword of a page. A misaligned LR raises
 ``EXC_LOAD_MISALIGNED`` and a misaligned SC or AMO raises
 ``EXC_STORE_MISALIGNED``, so an atomic is never split.
+
+The first pass of a split access looks up the first page in the DTLB, so a
+fault of the first page is recorded there and reported at the head as for any
+other access. A DTLB miss replays the pass as usual. A split load that
+translates parks with ``WAIT_HEAD`` and keeps its virtual address in the LQ
+entry. A split store writes its virtual page into the SQ entry, sets its
+address valid and runs the violation search of its first doubleword with the
+page just translated. Its entry keeps the virtual page because the second
+page can only be found from it. The SQ never reports a split store complete.
+
+At the head, ``hw_lsu_order`` sends each half through the replay slot of pipe
+0, a load pipe for a load and a store pipe for a store. It raises a half
+request for one cycle, the replay select of that queue gives the next cycle's
+pipe 0 slot to it and lowers that pipe's issue ready, and the oldest ready
+replay that the select had picked for pipe 0 moves to pipe 1. A half pass
+carries its own virtual page, doubleword and byte mask and is translated in L1
+or S1. It changes no LQ or SQ entry state and raises no wakeup. Its outcome
+returns to the ordering unit from L4 (load) or S3 (store). The second half is
+sent first, so that a fault of the second page is found before any load half
+takes data. A half that misses in the DTLB, or that the L1D refuses, is sent
+again when the outcome returns. The sequences of the two kinds are given in the
+table below.
+
+============ ==================================================================
+Operation    Sequence at the ROB head
+============ ==================================================================
+Split load   Waits until the store buffers are drained and the L1D is online,
+             so no older store can forward. Each half reads its aligned
+             doubleword from the L1D. A half that misses waits for the miss
+             data of the load's LQ index, which the ordering unit takes
+             directly. The bytes of both halves are joined, formatted by
+             ``load_format`` and written back on the late port.
+Split store  Waits for address and data and until the SQ holds no committed
+             store. Each half is translated, and each runs the violation
+             search of its doubleword in S2. The two physical pages are kept
+             in the split page register of the SQ, and the store is reported
+             on the head completion port without exception in the cycle after
+             the second outcome returns, two cycles after the last search.
+============ ==================================================================
+
+A half that faults ends the sequence with a head completion that carries the
+cause of a load or a store and, as ``tval``, the virtual address of the first
+byte of that half. A split store that faults sets nothing in the split page
+register and never reaches the CSB. A flush that kills the head operation
+ends the sequence in any state, and any half still in a pipe is killed there
+by the same flush.
+
+A committed split store leaves the SQ head with two CSB inserts, the first
+half on insert port 0 and the second on port 1, and no other store leaves
+with it. The two lines come from the split page register and the doubleword
+index of each half, and both halves may fall in one line, where they merge.
+When the CSB accepts only the first insert, the SQ records that and offers the
+second half alone on port 0 from the next cycle, so the first half is written
+exactly once. Only one split store can be committed at a time, because the
+next one waits at the head until the SQ holds no committed store, so one
+register of two physical pages is enough.
+
+The halves of a split load are not compared with the RVWMO marked loads of
+Section 9.2, because they do not run the L2 update of the LQ entry. A younger
+marked load that overlaps a split load is therefore not squashed by it.
 
 10. Flow control and reset
 ==========================
@@ -821,8 +897,7 @@ split accesses as two halves is not built (Section 12). A misaligned LR raises
 Back-pressure runs from the L1D write channel to the CSB output register, then
 to the SQ drain, then to the dispatch ready. Loads never block stores. Every
 wait has a wake event that does not depend on a younger operation, and the
-operation at the ROB head always makes progress, except a split access while
-split accesses are not built (Section 12).
+operation at the ROB head always makes progress.
 
 Reset clears every queue, the owed bits, the predictor valid bits and the
 LFST, the training state, the reservation and the counters. The L1D can still
@@ -868,10 +943,6 @@ Feature                    State
 ========================== ==================================================
 Split accesses             A load or store that crosses a doubleword is
                            marked in L0 or S0 and then waits at the ROB head
-                           for good, because the two-half sequence is not
-                           built, so a program that makes such an access
-                           stops there. Until then a split store takes part
-                           in the violation search with its first
-                           doubleword, and younger loads wait behind it
-                           (Section 5.5).
+                           for good, because the two-half sequence of
+                           Section 9.6 is not built yet.
 ========================== ==================================================
