@@ -97,8 +97,7 @@ Microarchitecture Specification*.
      - High
      - A load that finds an older split store in the SQ waits until it leaves
        the SQ. Section "Disambiguation and forwarding".
-     - ``dv test model_split_wait``, a known issue until split
-       accesses are built
+     - ``dv test model_split_wait``
    * - DR-9
      - The dispatch ready is registered, so wrong-path slots presented in a
        flush cycle were allocated and survived the walk-back.
@@ -163,8 +162,8 @@ Microarchitecture Specification*.
        its second half was written to the wrong page at the ROB head.
      - High
      - The virtual page is kept until the store reaches the ROB head, where
-       the second page is translated.
-     - Not built yet (split accesses)
+       the second page is translated. Section "Memory order".
+     - Not yet covered (split store across a page)
    * - DR-17
      - A DTLB refill pulse during the L1 to L3 window of an operation that
        missed was lost, and the operation waited for a pulse that never

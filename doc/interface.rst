@@ -210,12 +210,13 @@ late port. A writeback also completes the operation in the ROB.
 
 A store is reported complete on ``st_cmpl_valid_o[k]`` with its ROB id when
 its address and data are both present, its violation search has finished and
-it needs no work at the ROB head. Up to two stores are reported a cycle.
+it needs no work at the ROB head. A store that crosses a doubleword is
+reported on the same port, once its two parts have been translated and searched
+at the ROB head. Up to two stores are reported a cycle.
 
 Operations finished at the ROB head are reported on ``head_cmpl_valid_o`` with
-``head_cmpl_o`` = {ROB id, exception flag, cause, tval}. These are FENCE,
-FENCE.I and stores that cross a doubleword (without exception), and every
-operation that faults. The LSU reports
+``head_cmpl_o`` = {ROB id, exception flag, cause, tval}. These are FENCE and
+FENCE.I (without exception) and every operation that faults. The LSU reports
 an operation there only while its ROB id equals ``rob_head_id_i``. The ROB
 takes the trap and flushes from the faulting operation. The exception causes
 are the RISC-V codes in the table below, and ``tval`` is the virtual address
@@ -580,10 +581,3 @@ Two instances on a coherent memory give only the outcomes that the build's
 memory model allows, RVWMO as in the RISC-V unprivileged specification,
 chapter "RVWMO Memory Consistency Model", and RVTSO as in its "Ztso"
 extension chapter.
-
-9. Not yet supported
-====================
-
-Loads and stores that cross an 8-byte boundary are reported as not built in
-the known-issues list of the README, until the sequence of the
-*Microarchitecture Specification*, section "Misaligned accesses", is built.

@@ -330,7 +330,7 @@ Address      page (virtual until translated, physical after, always
              DTLB wait and ready, address valid
 Data         data valid, 64-bit data as written
 State        in pipe, search finished (S3), completion reported, done at the
-             head, set-resolved
+             head, split done, set-resolved
 ============ =================================================================
 
 Every entry is shown to the LQ, the forwarding unit and the predictor as an
@@ -795,7 +795,7 @@ SC, reserved        as for an AMO                             late port
 SC, not reserved    SQ entry has address and data             late port, 1
 Split load          parked with ``WAIT_HEAD``, drained, L1D   late port
                     online, then two halves (Section 9.6)
-Split store         SQ entry has address and data, no         completion
+Split store         SQ entry has address and data, no         SQ completion
                     committed store in the SQ, then two
                     halves (Section 9.6)
 =================== ========================================= ================
@@ -838,7 +838,8 @@ translates parks with ``WAIT_HEAD`` and keeps its virtual address in the LQ
 entry. A split store writes its virtual page into the SQ entry, sets its
 address valid and runs the violation search of its first doubleword with the
 page just translated. Its entry keeps the virtual page because the second
-page can only be found from it. The SQ never reports a split store complete.
+page can only be found from it. The SQ reports a split store complete only
+after the ordering unit has marked it split done.
 
 At the head, ``hw_lsu_order`` sends each half through the replay slot of pipe
 0, a load pipe for a load and a store pipe for a store. It raises a half
@@ -865,9 +866,9 @@ Split load   Waits until the store buffers are drained and the L1D is online,
 Split store  Waits for address and data and until the SQ holds no committed
              store. Each half is translated, and each runs the violation
              search of its doubleword in S2. The two physical pages are kept
-             in the split page register of the SQ, and the store is reported
-             on the head completion port without exception in the cycle after
-             the second outcome returns, two cycles after the last search.
+             in the split page register of the SQ, and the entry is marked
+             split done two cycles after the last search. The SQ then reports
+             it complete like any other store.
 ============ ==================================================================
 
 A half that faults ends the sequence with a head completion that carries the
@@ -936,13 +937,10 @@ Size                       about 33,000 flops and 200,000 cells, above the
 12. Build status
 ================
 
-The features in the table below are specified but not yet built.
-
-========================== ==================================================
-Feature                    State
-========================== ==================================================
-Split accesses             A load or store that crosses a doubleword is
-                           marked in L0 or S0 and then waits at the ROB head
-                           for good, because the two-half sequence of
-                           Section 9.6 is not built yet.
-========================== ==================================================
+Every feature of this specification is built. The split accesses of Section
+9.6 are covered by the top-level tests ``crossing``, ``model_split_leave``,
+``model_split_wait`` and ``model_split_complete``, none of which crosses a page
+or makes a half fault. The page crossing, the faults of a second half and the
+partial CSB accept of a split store have no test yet. On the RVTSO build the
+test ``crossing`` fails in the reference model's write-order check, which
+does not accept the two line writes of one store.

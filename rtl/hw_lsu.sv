@@ -140,7 +140,7 @@ module hw_lsu
   csb_search1_t [LD_PIPES-1:0]   csb_search;
   csb_result_t  [LD_PIPES-1:0]   csb_result;
 
-  sq_replay_t   [ST_PIPES-1:0]   sq_replay;
+  st_replay_t   [ST_PIPES-1:0]   sq_replay;
   sq_ptr_t      [ST_PIPES-1:0]   sq_rd_ptr;
   sq_rd_t       [ST_PIPES-1:0]   sq_rd;
   st_s1_t       [ST_PIPES-1:0]   st_s1;
@@ -164,6 +164,15 @@ module hw_lsu
   logic                          sq_head_done;
   late_req_t                     late_req;
   logic                          late_gnt;
+  lq_replay_t                    ld_half_req;
+  half_rsp_t    [LD_PIPES-1:0]   ld_half;
+  st_replay_t                    st_half_req;
+  half_rsp_t    [ST_PIPES-1:0]   st_half;
+  logic                          split_done;
+  logic                          split_ppn_we;
+  ppn_t                          split_ppn_lo;
+  ppn_t                          split_ppn_hi;
+  logic                          unused_half;
 
   lsu_events_t                   events;
 
@@ -223,6 +232,7 @@ module hw_lsu
     .flush_valid_i  (flush_valid_i),
     .flush_rob_id_i (flush_rob_id_i),
     .replay_o       (lq_replay),
+    .half_req_i     (ld_half_req),
     .issue_ready_o  (ld_issue_ready_o),
     .rd_ptr_i       (lq_rd_ptr),
     .rd_o           (lq_rd),
@@ -276,6 +286,7 @@ module hw_lsu
     .flush_valid_i      (flush_valid_i),
     .flush_rob_id_i     (flush_rob_id_i),
     .replay_o           (sq_replay),
+    .half_req_i         (st_half_req),
     .issue_ready_o      (st_issue_ready_o),
     .rd_ptr_i           (sq_rd_ptr),
     .rd_o               (sq_rd),
@@ -291,7 +302,11 @@ module hw_lsu
     .csb_accept_i       (csb_accept),
     .head_view_o        (sq_head_view),
     .head_done_i        (sq_head_done),
-    .committed_empty_o  (sq_committed_empty)
+    .committed_empty_o  (sq_committed_empty),
+    .split_done_i       (split_done),
+    .split_ppn_we_i     (split_ppn_we),
+    .split_ppn_lo_i     (split_ppn_lo),
+    .split_ppn_hi_i     (split_ppn_hi)
   );
 
   hw_lsu_fwd u_fwd (
@@ -378,7 +393,8 @@ module hw_lsu
       .cancel_valid_o   (ld_cancel_valid_o[p]),
       .cancel_pdst_o    (ld_cancel_pdst_o[p]),
       .l3_park_o        (ld_l3_park[p]),
-      .l4_o             (ld_l4[p])
+      .l4_o             (ld_l4[p]),
+      .half_o           (ld_half[p])
     );
   end
 
@@ -407,7 +423,8 @@ module hw_lsu
       .s3_o             (st_s3[p]),
       .l1d_online_i     (l1d_online),
       .pf_valid_o       (l1d_pf_valid_o[p]),
-      .pf_line_o        (l1d_pf_line_o[p])
+      .pf_line_o        (l1d_pf_line_o[p]),
+      .half_o           (st_half[p])
     );
   end
 
@@ -447,10 +464,23 @@ module hw_lsu
     .amo_rsp_i            (l1d_amo_rsp_i),
     .late_req_o           (late_req),
     .late_gnt_i           (late_gnt),
+    .ld_half_req_o        (ld_half_req),
+    .ld_half_i            (ld_half[0]),
+    .fill_take_i          (l1d_fill_valid_i && l1d_fill_ready_o),
+    .fill_i               (l1d_fill_i),
+    .st_half_req_o        (st_half_req),
+    .st_half_i            (st_half[0]),
+    .split_done_o         (split_done),
+    .split_ppn_we_o       (split_ppn_we),
+    .split_ppn_lo_o       (split_ppn_lo),
+    .split_ppn_hi_o       (split_ppn_hi),
     .head_cmpl_valid_o    (head_cmpl_valid_o),
     .head_cmpl_o          (head_cmpl_o),
     .head_busy_o          (head_busy_o)
   );
+
+  // Split halves run on pipe 0 only
+  assign unused_half = ^{ld_half[LD_PIPES-1:1], st_half[ST_PIPES-1:1]};
 
   // ===========================================================================
   // Registers and event counters

@@ -369,11 +369,32 @@ package hw_lsu_pkg;
     page_ofs_t offset;
   } lq_rd_t;
 
-  // LQ replay into a load pipe, registered, valid for one cycle
+  // LQ replay into a load pipe, registered, valid for one cycle. A half of a split load at the
+  // ROB head brings its own virtual address and bytes.
   typedef struct packed {
-    logic    valid;
-    lq_ptr_t lq_ptr;
+    logic       valid;
+    lq_ptr_t    lq_ptr;
+    logic       half;
+    vpn_t       page;
+    page_ofs_t  offset;
+    byte_mask_t mask;
   } lq_replay_t;
+
+  // Outcome of one half of a split access, returned to the ordering unit
+  typedef enum logic [1:0] {
+    HALF_RETRY = 2'd0,  // DTLB miss, refused or blocked, send again
+    HALF_DATA  = 2'd1,  // translated, and for a load the doubleword read
+    HALF_MISS  = 2'd2,  // L1D miss, the miss data of the LQ index follows
+    HALF_FAULT = 2'd3
+  } half_status_e;
+
+  typedef struct packed {
+    logic         valid;
+    half_status_e status;
+    exc_cause_e   cause;
+    ppn_t         ppn;
+    xdata_t       data;
+  } half_rsp_t;
 
   // Oldest incomplete barrier in the LQ
   typedef struct packed {
@@ -451,6 +472,16 @@ package hw_lsu_pkg;
     logic    valid;
     sq_ptr_t sq_ptr;
   } sq_replay_t;
+
+  // SQ replay into a store pipe, with the address of a split store half at the ROB head
+  typedef struct packed {
+    logic       valid;
+    sq_ptr_t    sq_ptr;
+    logic       half;
+    vpn_t       page;
+    page_ofs_t  offset;
+    byte_mask_t mask;
+  } st_replay_t;
 
   // Per-entry SQ state seen by the LQ, the forwarding unit and the predictor
   typedef struct packed {

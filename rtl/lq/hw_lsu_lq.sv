@@ -28,6 +28,7 @@ module hw_lsu_lq
 
     // Load pipes
     output lq_replay_t  [LD_PIPES-1:0] replay_o,
+    input  lq_replay_t                 half_req_i,
     output logic        [LD_PIPES-1:0] issue_ready_o,
     input  lq_ptr_t     [LD_PIPES-1:0] rd_ptr_i,
     output lq_rd_t      [LD_PIPES-1:0] rd_o,
@@ -431,6 +432,7 @@ module hw_lsu_lq
       .head_i       (head_q),
       .ready_i      (candidate),
       .pick_o       (replay_pick),
+      .half_req_i   (half_req_i),
       .replay_o     (replay_o),
       .issue_ready_o(issue_ready_o)
   );
@@ -632,7 +634,7 @@ module hw_lsu_lq
 
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_replay
     `HW_ASSERT(a_replay_live,
-               replay_o[p].valid |-> in_pipe_q[replay_o[p].lq_ptr.idx]
+               replay_o[p].valid && !replay_o[p].half |-> in_pipe_q[replay_o[p].lq_ptr.idx]
                                      && (valid_q[replay_o[p].lq_ptr.idx] || walkback_q))
   end
 

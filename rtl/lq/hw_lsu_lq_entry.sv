@@ -203,7 +203,8 @@ module hw_lsu_lq_entry
 
   assign l4_reason = l4_i[l4_pipe].wait_reason;
   assign l4_park = l4_hit && !l4_i[l4_pipe].done;
-  assign l4_virtual = l4_park && (l4_i[l4_pipe].exc || (l4_reason == WAIT_TLB));
+  assign l4_virtual = l4_park && (l4_i[l4_pipe].exc || (l4_reason == WAIT_TLB)
+                                 || l4_i[l4_pipe].split);
   assign parked = valid_q && !done_q && !ready_q && !in_pipe_q;
   assign miss_waiting = parked && (wait_q == WAIT_MISS);
 

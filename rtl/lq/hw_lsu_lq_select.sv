@@ -10,9 +10,10 @@ module hw_lsu_lq_select
     input logic clk_i,
     input logic rst_ni,
 
-    input  lq_ptr_t                head_i,
-    input  logic    [LQ_DEPTH-1:0] ready_i,
-    output logic    [LQ_DEPTH-1:0] pick_o,
+    input  lq_ptr_t                   head_i,
+    input  logic       [LQ_DEPTH-1:0] ready_i,
+    output logic       [LQ_DEPTH-1:0] pick_o,
+    input  lq_replay_t                half_req_i,
 
     output lq_replay_t [LD_PIPES-1:0] replay_o,
     output logic       [LD_PIPES-1:0] issue_ready_o
@@ -46,8 +47,18 @@ module hw_lsu_lq_select
     pick_o = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
       pick_o |= pick[p];
+      replay_d[p]        = '0;
       replay_d[p].valid  = pick_valid[p];
       replay_d[p].lq_ptr = pick_ptr[p];
+    end
+
+    // A split load half takes pipe 0, and the oldest pick moves to pipe 1
+    if (half_req_i.valid) begin
+      pick_o             = pick[0];
+      replay_d[0]        = half_req_i;
+      replay_d[1]        = '0;
+      replay_d[1].valid  = pick_valid[0];
+      replay_d[1].lq_ptr = pick_ptr[0];
     end
   end
 
@@ -57,8 +68,10 @@ module hw_lsu_lq_select
       replay_q      <= '0;
       issue_ready_q <= '0;
     end else begin
-      replay_q      <= replay_d;
-      issue_ready_q <= ~pick_valid;
+      replay_q <= replay_d;
+      for (int p = 0; p < LD_PIPES; p++) begin
+        issue_ready_q[p] <= !replay_d[p].valid;
+      end
     end
   end
 

@@ -37,6 +37,17 @@ module hw_lsu_order
     output late_req_t late_req_o,
     input  logic      late_gnt_i,
 
+    output lq_replay_t ld_half_req_o,
+    input  half_rsp_t  ld_half_i,
+    input  logic       fill_take_i,
+    input  l1d_fill_t  fill_i,
+    output st_replay_t st_half_req_o,
+    input  half_rsp_t  st_half_i,
+    output logic       split_done_o,
+    output logic       split_ppn_we_o,
+    output ppn_t       split_ppn_lo_o,
+    output ppn_t       split_ppn_hi_o,
+
     output logic       head_cmpl_valid_o,
     output head_cmpl_t head_cmpl_o,
     output logic       head_busy_o
@@ -44,14 +55,19 @@ module hw_lsu_order
 
   localparam int unsigned FenceWriteBit = 0;
 
-  typedef enum logic [2:0] {
-    ORD_IDLE = 3'd0,  // watching the ROB head
-    ORD_ARM  = 3'd1,  // head busy raised, request goes out next cycle
-    ORD_REQ  = 3'd2,  // atomic request presented
-    ORD_RSP  = 3'd3,  // waiting for the atomic response
-    ORD_WB   = 3'd4,  // result waiting for the late port
-    ORD_DONE = 3'd5   // finished, until the ROB retires or flushes it
+  typedef enum logic [3:0] {
+    ORD_IDLE      = 4'd0,  // watching the ROB head
+    ORD_ARM       = 4'd1,  // head busy raised, request goes out next cycle
+    ORD_REQ       = 4'd2,  // atomic request presented
+    ORD_RSP       = 4'd3,  // waiting for the atomic response
+    ORD_WB        = 4'd4,  // result waiting for the late port
+    ORD_DONE      = 4'd5,  // finished, until the ROB retires or flushes it
+    ORD_HALF_SEND = 4'd6,  // split half request to pipe 0
+    ORD_HALF_WAIT = 4'd7,  // split half in the pipe
+    ORD_HALF_FILL = 4'd8   // split load half missed, waiting for its miss data
   } ord_state_e;
+
+  typedef logic [VPN_W+DW_IN_PAGE_W-1:0] vdw_t;
 
   typedef struct packed {
     rob_id_t                rob_id;
@@ -61,73 +77,107 @@ module hw_lsu_order
     logic [DWORD_OFS_W-1:0] dw_ofs;
     preg_t                  pdst;
     line_addr_t             line;
+    lq_ptr_t                lq_ptr;
+    vdw_t                   vdw;          // virtual doubleword of a split access
   } head_op_t;
 
-  ord_state_e   state_q;
-  ord_state_e   state_d;
-  head_op_t     op_q;
-  head_op_t     op_d;
-  logic         busy_q;
-  logic         busy_d;
-  logic         amo_valid_q;
-  logic         amo_valid_d;
-  l1d_amo_req_t amo_q;
-  l1d_amo_req_t amo_d;
-  logic         late_valid_q;
-  logic         late_valid_d;
-  wb_t          late_wb_q;
-  wb_t          late_wb_d;
-  logic         cmpl_valid_q;
-  logic         cmpl_valid_d;
-  head_cmpl_t   cmpl_q;
-  head_cmpl_t   cmpl_d;
-  logic         lq_done_q;
-  logic         lq_done_d;
-  logic         sq_done_q;
-  logic         sq_done_d;
-  logic         res_valid_q;
-  logic         res_valid_d;
-  line_addr_t   res_line_q;
-  line_addr_t   res_line_d;
+  ord_state_e           state_q;
+  ord_state_e           state_d;
+  head_op_t             op_q;
+  head_op_t             op_d;
+  logic                 busy_q;
+  logic                 busy_d;
+  logic                 amo_valid_q;
+  logic                 amo_valid_d;
+  l1d_amo_req_t         amo_q;
+  l1d_amo_req_t         amo_d;
+  logic                 late_valid_q;
+  logic                 late_valid_d;
+  wb_t                  late_wb_q;
+  wb_t                  late_wb_d;
+  logic                 cmpl_valid_q;
+  logic                 cmpl_valid_d;
+  head_cmpl_t           cmpl_q;
+  head_cmpl_t           cmpl_d;
+  logic                 lq_done_q;
+  logic                 lq_done_d;
+  logic                 sq_done_q;
+  logic                 sq_done_d;
+  logic                 res_valid_q;
+  logic                 res_valid_d;
+  line_addr_t           res_line_q;
+  line_addr_t           res_line_d;
 
   // ROB head view
-  logic         lq_at_head;
-  logic         sq_at_head;
-  logic         head_flushed;
-  logic         op_killed;
-  logic         drained;
-  line_addr_t   lq_line;
-  line_addr_t   sq_line;
-  paddr_t       lq_paddr;
-  paddr_t       sq_paddr;
-  vaddr_t       sq_tval;
-  logic         lq_mem;
-  logic         lq_atomic_sq;
-  logic         lq_fence;
-  logic         fence_drain;
-  logic         sq_ready;
+  logic                 lq_at_head;
+  logic                 sq_at_head;
+  logic                 head_flushed;
+  logic                 op_killed;
+  logic                 drained;
+  line_addr_t           lq_line;
+  line_addr_t           sq_line;
+  paddr_t               lq_paddr;
+  paddr_t               sq_paddr;
+  vaddr_t               sq_tval;
+  logic                 lq_mem;
+  logic                 lq_atomic_sq;
+  logic                 lq_fence;
+  logic                 fence_drain;
+  logic                 sq_ready;
 
   // Head actions
-  logic         lq_fault;
-  logic         atomic_fault;
-  logic         store_fault;
-  logic         any_fault;
-  logic         fence_go;
-  logic         lr_go;
-  logic         amo_go;
-  logic         sc_ready;
-  logic         sc_fail;
-  logic         sc_go;
-  logic         split_wait;
+  logic                 lq_fault;
+  logic                 atomic_fault;
+  logic                 store_fault;
+  logic                 any_fault;
+  logic                 fence_go;
+  logic                 lr_go;
+  logic                 amo_go;
+  logic                 sc_ready;
+  logic                 sc_fail;
+  logic                 sc_go;
+  logic                 split_load_go;
+  logic                 split_store_go;
 
   // Reservation and response
-  logic         inv_hits_res;
-  logic         sc_res_ok;
-  logic         armed_sc_ok;
-  logic         sc_consume;
-  logic         rsp_take;
-  logic         lr_res_set;
-  xdata_t       rsp_result;
+  logic                 inv_hits_res;
+  logic                 sc_res_ok;
+  logic                 armed_sc_ok;
+  logic                 sc_consume;
+  logic                 rsp_take;
+  logic                 lr_res_set;
+  xdata_t               rsp_result;
+
+  // Split access
+  logic                 half_q;
+  logic                 half_d;
+  lq_replay_t           ld_req_q;
+  lq_replay_t           ld_req_d;
+  lq_replay_t           ld_half_req;
+  st_replay_t           st_req_q;
+  st_replay_t           st_req_d;
+  st_replay_t           st_half_req;
+  logic                 split_store;
+  half_rsp_t            half_rsp;
+  ppn_t                 ppn_hi_q;
+  ppn_t                 ppn_hi_d;
+  logic                 ppn_we_q;
+  logic                 ppn_we_d;
+  logic                 split_done_q;
+  logic                 split_done_d;
+  ppn_t                 ppn_lo_q;
+  ppn_t                 ppn_lo_d;
+  xdata_t               high_data_q;
+  xdata_t               high_data_d;
+  vdw_t                 half_vdw;
+  vaddr_t               half_tval;
+  logic         [ 15:0] split_bytes;
+  byte_mask_t           half_mask;
+  logic                 half_fill;
+  xdata_t               half_data;
+  logic         [127:0] split_pair;
+  xdata_t               split_joined;
+  xdata_t               split_result;
 
   // ===========================================================================
   // ROB head view
@@ -149,7 +199,8 @@ module hw_lsu_order
       csb_drain_q <= 1'b0;
     end else begin
       csb_drain_q <= lq_at_head && !lq_head_i.exc && !csb_empty_i
-                  && ((lq_fence && fence_drain) || (lq_head_i.op == OP_LR) || lq_atomic_sq);
+                  && ((lq_fence && fence_drain) || (lq_head_i.op == OP_LR) || lq_atomic_sq
+                      || ((lq_head_i.op == OP_LOAD) && lq_head_i.split));
     end
   end
 
@@ -209,11 +260,64 @@ module hw_lsu_order
   assign sc_fail = sc_ready && !sc_res_ok;
   assign sc_go = sc_ready && sc_res_ok && drained && l1d_online_i;
 
-  // Split loads and stores wait here, because their two-half sequence is not built
-  assign split_wait = (lq_at_head && (lq_head_i.op == OP_LOAD) && lq_head_i.split
-                       && !lq_head_i.exc)
-                   || (sq_at_head && (sq_head_i.op == OP_STORE) && sq_head_i.split
-                       && !sq_head_i.exc);
+  // A drained split load needs no forwarding, so each half reads the L1D alone
+  assign split_load_go = lq_at_head
+                      && (lq_head_i.op == OP_LOAD)
+                      && lq_head_i.split
+                      && !lq_head_i.exc
+                      && lq_head_i.at_head
+                      && drained
+                      && l1d_online_i;
+
+  // The split page register of the SQ is free once no committed store is left
+  assign split_store_go = sq_at_head
+                       && (sq_head_i.op == OP_STORE)
+                       && sq_head_i.split
+                       && !sq_head_i.exc
+                       && sq_head_i.addr_valid
+                       && sq_head_i.data_valid
+                       && sq_committed_empty_i;
+
+  // ===========================================================================
+  // Split halves
+  // ===========================================================================
+
+  // The second half starts at the next doubleword, which may be in the next page
+  assign half_vdw = op_q.vdw + vdw_t'(half_q);
+  assign split_bytes = 16'(dword_mask(3'd0, op_q.size)) << op_q.dw_ofs;
+  assign half_mask = half_q ? split_bytes[15:8] : split_bytes[7:0];
+  assign half_tval = half_q ? {half_vdw, 3'b000} : {op_q.vdw, op_q.dw_ofs};
+
+  always_comb begin
+    ld_half_req        = '0;
+    ld_half_req.valid  = 1'b1;
+    ld_half_req.lq_ptr = op_q.lq_ptr;
+    ld_half_req.half   = 1'b1;
+    ld_half_req.page   = half_vdw[VPN_W+DW_IN_PAGE_W-1:DW_IN_PAGE_W];
+    ld_half_req.offset = {half_vdw[DW_IN_PAGE_W-1:0], 3'b000};
+    ld_half_req.mask   = half_mask;
+  end
+
+  always_comb begin
+    st_half_req        = '0;
+    st_half_req.valid  = 1'b1;
+    st_half_req.sq_ptr = sq_head_i.sq_ptr;
+    st_half_req.half   = 1'b1;
+    st_half_req.page   = ld_half_req.page;
+    st_half_req.offset = ld_half_req.offset;
+    st_half_req.mask   = half_mask;
+  end
+
+  assign split_store = op_q.op == OP_STORE;
+  assign half_rsp = split_store ? st_half_i : ld_half_i;
+
+  assign half_fill = fill_take_i && (fill_i.id == op_q.lq_ptr.idx);
+  assign half_data = (state_q == ORD_HALF_FILL) ? fill_i.data : half_rsp.data;
+
+  // The first half arrives last and is joined with the second
+  assign split_pair = {high_data_q, half_data};
+  assign split_joined = split_pair[{1'b0, op_q.dw_ofs, 3'b000}+:XLEN];
+  assign split_result = load_format(split_joined, 3'd0, op_q.size, op_q.is_unsigned);
 
   // ===========================================================================
   // Atomic response
@@ -248,17 +352,32 @@ module hw_lsu_order
     lq_done_d    = 1'b0;
     sq_done_d    = 1'b0;
     sc_consume   = 1'b0;
+    half_d       = half_q;
+    high_data_d  = high_data_q;
+    ld_req_d     = '0;
+    st_req_d     = '0;
+    ppn_we_d     = 1'b0;
+    split_done_d = 1'b0;
+    ppn_lo_d     = ppn_lo_q;
+    ppn_hi_d     = ppn_hi_q;
 
     unique case (state_q)
       ORD_IDLE: begin
         op_d.rob_id = rob_head_id_i;
         op_d.op = lq_at_head ? lq_head_i.op : OP_STORE;
-        op_d.size = lq_head_i.size;
+        op_d.size = lq_at_head ? lq_head_i.size : sq_head_i.size;
         op_d.is_unsigned = lq_head_i.is_unsigned;
         op_d.dw_ofs      = (lq_head_i.op == OP_LR) ? lq_head_i.offset[DWORD_OFS_W-1:0]
                                                    : sq_head_i.offset[DWORD_OFS_W-1:0];
         op_d.pdst = lq_head_i.pdst;
         op_d.line = (lq_head_i.op == OP_LR) ? lq_line : sq_line;
+        op_d.lq_ptr = lq_head_i.lq_ptr;
+        op_d.vdw = (lq_at_head && lq_mem)
+                 ? {lq_head_i.page, lq_head_i.offset[PAGE_OFS_W-1:DWORD_OFS_W]}
+                 : {sq_head_i.page, sq_head_i.offset[PAGE_OFS_W-1:DWORD_OFS_W]};
+        if (lq_at_head && lq_mem) begin
+          op_d.dw_ofs = lq_head_i.offset[DWORD_OFS_W-1:0];
+        end
 
         cmpl_d.rob_id = rob_head_id_i;
         cmpl_d.exc = any_fault;
@@ -296,6 +415,58 @@ module hw_lsu_order
         end else if (lr_go || amo_go || sc_go) begin
           busy_d  = 1'b1;
           state_d = ORD_ARM;
+        end else if (split_load_go || split_store_go) begin
+          half_d  = 1'b1;
+          state_d = ORD_HALF_SEND;
+        end
+      end
+
+      // The replay select takes the request in the next cycle
+      ORD_HALF_SEND: begin
+        if (op_killed) begin
+          state_d = ORD_IDLE;
+        end else begin
+          if (split_store) begin
+            st_req_d = st_half_req;
+          end else begin
+            ld_req_d = ld_half_req;
+          end
+          state_d = ORD_HALF_WAIT;
+        end
+      end
+
+      ORD_HALF_WAIT, ORD_HALF_FILL: begin
+        if (op_killed) begin
+          state_d = ORD_IDLE;
+        end else if (half_fill && (state_q == ORD_HALF_FILL)
+                     || half_rsp.valid && (half_rsp.status == HALF_DATA)) begin
+          if (half_q) begin
+            high_data_d = half_data;
+            ppn_hi_d    = half_rsp.ppn;
+            half_d      = 1'b0;
+            state_d     = ORD_HALF_SEND;
+          end else if (split_store) begin
+            ppn_we_d     = 1'b1;
+            ppn_lo_d     = half_rsp.ppn;
+            split_done_d = 1'b1;
+            state_d      = ORD_DONE;
+          end else begin
+            late_valid_d   = 1'b1;
+            late_wb_d.data = split_result;
+            state_d        = ORD_WB;
+          end
+        end else if (half_rsp.valid && (half_rsp.status == HALF_MISS)) begin
+          state_d = ORD_HALF_FILL;
+        end else if (half_rsp.valid && (half_rsp.status == HALF_FAULT)) begin
+          cmpl_valid_d = 1'b1;
+          cmpl_d.exc   = 1'b1;
+          cmpl_d.cause = half_rsp.cause;
+          cmpl_d.tval  = half_tval;
+          lq_done_d    = !split_store;
+          sq_done_d    = split_store;
+          state_d      = ORD_DONE;
+        end else if (half_rsp.valid) begin
+          state_d = ORD_HALF_SEND;
         end
       end
 
@@ -335,7 +506,8 @@ module hw_lsu_order
         end
       end
 
-      // Only a local SC failure can be flushed here, because it never raised head busy
+      // Only a local SC failure or a split load can be flushed here, because neither raised
+      // head busy
       ORD_WB: begin
         if (op_killed) begin
           late_valid_d = 1'b0;
@@ -343,7 +515,7 @@ module hw_lsu_order
         end else if (late_gnt_i) begin
           late_valid_d = 1'b0;
           lq_done_d    = 1'b1;
-          sq_done_d    = op_q.op != OP_LR;
+          sq_done_d    = (op_q.op == OP_SC) || (op_q.op == OP_AMO);
           state_d      = ORD_DONE;
         end
       end
@@ -370,6 +542,11 @@ module hw_lsu_order
       cmpl_valid_q <= 1'b0;
       lq_done_q    <= 1'b0;
       sq_done_q    <= 1'b0;
+      ld_req_q     <= '0;
+      st_req_q     <= '0;
+      ppn_we_q     <= 1'b0;
+      split_done_q <= 1'b0;
+      half_q       <= 1'b0;
     end else begin
       state_q      <= state_d;
       busy_q       <= busy_d;
@@ -378,14 +555,22 @@ module hw_lsu_order
       cmpl_valid_q <= cmpl_valid_d;
       lq_done_q    <= lq_done_d;
       sq_done_q    <= sq_done_d;
+      ld_req_q     <= ld_req_d;
+      st_req_q     <= st_req_d;
+      ppn_we_q     <= ppn_we_d;
+      split_done_q <= split_done_d;
+      half_q       <= half_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    op_q      <= op_d;
-    amo_q     <= amo_d;
-    late_wb_q <= late_wb_d;
-    cmpl_q    <= cmpl_d;
+    op_q        <= op_d;
+    amo_q       <= amo_d;
+    late_wb_q   <= late_wb_d;
+    cmpl_q      <= cmpl_d;
+    high_data_q <= high_data_d;
+    ppn_lo_q    <= ppn_lo_d;
+    ppn_hi_q    <= ppn_hi_d;
   end
 
   // ===========================================================================
@@ -425,6 +610,12 @@ module hw_lsu_order
   assign head_cmpl_o       = cmpl_q;
   assign head_busy_o       = busy_q;
   assign lq_head_done_o    = lq_done_q;
+  assign ld_half_req_o     = ld_req_q;
+  assign st_half_req_o     = st_req_q;
+  assign split_done_o      = split_done_q;
+  assign split_ppn_we_o    = ppn_we_q;
+  assign split_ppn_lo_o    = ppn_lo_q;
+  assign split_ppn_hi_o    = ppn_hi_q;
   assign sq_head_done_o    = sq_done_q;
 
   // The kill masks the request to keep a dead ROB id off the late port,
@@ -433,8 +624,7 @@ module hw_lsu_order
   assign late_req_o.busy   = late_valid_q;
 
   logic unused_inputs;
-  assign unused_inputs = ^{lq_head_i.lq_ptr, lq_head_i.fence_succ,
-                           sq_head_i.sq_ptr, sq_head_i.size};
+  assign unused_inputs = ^lq_head_i.fence_succ;
 
   // ===========================================================================
   // Assertions
@@ -455,10 +645,19 @@ module hw_lsu_order
   `HW_ASSERT_KNOWN(a_outputs_known, {amo_valid_o, late_req_o.valid, head_cmpl_valid_o, head_busy_o,
                                      lq_head_done_o, sq_head_done_o})
 
+  `HW_ASSERT_NEVER(a_half_unexpected,
+                   (ld_half_i.valid || st_half_i.valid) && (state_q != ORD_HALF_WAIT))
+  `HW_ASSERT(a_half_req_pulse, ld_half_req_o.valid |=> !ld_half_req_o.valid)
+  `HW_ASSERT(a_st_half_req_pulse, st_half_req_o.valid |=> !st_half_req_o.valid)
+  `HW_ASSERT_NEVER(a_split_ppn_busy, split_ppn_we_o && !sq_committed_empty_i)
+
   `HW_COVER(c_fence_drain_wait, (state_q == ORD_IDLE) && lq_at_head && lq_fence && !fence_go)
   `HW_COVER(c_sc_local_fail, (state_q == ORD_IDLE) && sc_fail && !head_flushed)
   `HW_COVER(c_sc_lost_when_armed, (state_q == ORD_ARM) && (op_q.op == OP_SC) && !armed_sc_ok)
   `HW_COVER(c_arm_cancelled, (state_q == ORD_ARM) && op_killed)
-  `HW_COVER(c_split_wait, (state_q == ORD_IDLE) && split_wait)
+  `HW_COVER(c_split_load_fill, (state_q == ORD_HALF_FILL) && half_fill)
+  `HW_COVER(c_split_load_retry, ld_half_i.valid && (ld_half_i.status == HALF_RETRY))
+  `HW_COVER(c_split_load_fault, ld_half_i.valid && (ld_half_i.status == HALF_FAULT))
+  `HW_COVER(c_split_store_fault, st_half_i.valid && (st_half_i.status == HALF_FAULT))
 
 endmodule

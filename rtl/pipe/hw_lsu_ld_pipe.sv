@@ -63,7 +63,10 @@ module hw_lsu_ld_pipe
   output logic     cancel_valid_o,
   output preg_t    cancel_pdst_o,
   output ld_park_t l3_park_o,
-  output ld_l4_t   l4_o
+  output ld_l4_t   l4_o,
+
+  // Split load half at the ROB head
+  output half_rsp_t half_o
 );
 
   // ===========================================================================
@@ -80,6 +83,7 @@ module hw_lsu_ld_pipe
     vpn_t       page;         // physical page in the low bits once translated
     page_ofs_t  offset;
     logic       split;
+    logic       half;
     logic       translated;
     logic       exc;
     exc_cause_e cause;
@@ -97,6 +101,7 @@ module hw_lsu_ld_pipe
 
   // L0
   logic       l0_replay;
+  logic       l0_half;
   logic       l0_valid;
   logic       l0_kill;
   logic       l0_live;
@@ -172,9 +177,11 @@ module hw_lsu_ld_pipe
   xdata_t     l3_data;
   ld_l4_t     l3_result;
   logic       l3_take;
+  half_rsp_t  l3_half;
 
   // L4
   ld_l4_t     l4_q;
+  half_rsp_t  l4_half_q;
   logic       l4_wb_q;
   logic       l4_cancel_q;
   logic       l4_offline_q;
@@ -192,6 +199,7 @@ module hw_lsu_ld_pipe
   // ===========================================================================
 
   assign l0_replay   = replay_i.valid;
+  assign l0_half     = replay_i.valid && replay_i.half;
   assign l0_valid    = replay_i.valid || issue_valid_i;
   assign lq_rd_ptr_o = l0_replay ? replay_i.lq_ptr : issue_i.lq_ptr;
 
@@ -199,10 +207,19 @@ module hw_lsu_ld_pipe
   assign agu_offset = vaddr_t'($signed(issue_i.offset));
   assign agu_addr   = issue_i.base + agu_offset;
 
-  // Replays use the address stored at the first pass
-  assign l0_offset   = l0_replay ? lq_rd_i.offset : agu_addr[PAGE_OFS_W-1:0];
+  // Replays use the address stored at the first pass, and a split load half its own
+  always_comb begin
+    if (l0_half) begin
+      l0_offset = replay_i.offset;
+    end else if (l0_replay) begin
+      l0_offset = lq_rd_i.offset;
+    end else begin
+      l0_offset = agu_addr[PAGE_OFS_W-1:0];
+    end
+  end
+
   assign l0_byte_ofs = l0_offset[DWORD_OFS_W-1:0];
-  assign l0_mask     = dword_mask(l0_byte_ofs, lq_rd_i.size);
+  assign l0_mask     = l0_half ? replay_i.mask : dword_mask(l0_byte_ofs, lq_rd_i.size);
 
   always_comb begin
     l0_ctx.lq_ptr      = lq_rd_ptr_o;
@@ -215,11 +232,20 @@ module hw_lsu_ld_pipe
     l0_ctx.offset      = l0_offset;
     l0_ctx.translated  = l0_replay && lq_rd_i.translated;
     l0_ctx.split       = crosses_dword(l0_byte_ofs, lq_rd_i.size);
+    l0_ctx.half        = l0_half;
     l0_ctx.exc         = (lq_rd_i.op == OP_LR) && misaligned(l0_byte_ofs, lq_rd_i.size);
     l0_ctx.cause       = EXC_LOAD_MISALIGNED;
 
     // Any replay of a load with a predicted store counts as following a dependence wait
     l0_ctx.dep_waited  = l0_replay && lq_rd_i.dep_valid && (mode_i == PRED_STORE_SET);
+
+    if (l0_half) begin
+      l0_ctx.page       = replay_i.page;
+      l0_ctx.translated = 1'b0;
+      l0_ctx.split      = 1'b0;
+      l0_ctx.exc        = 1'b0;
+      l0_ctx.dep_waited = 1'b0;
+    end
   end
 
   // Flush kill of every stage
@@ -295,9 +321,10 @@ module hw_lsu_ld_pipe
     .cause_o         (l1_tlb_cause)
   );
 
+  // A split load keeps its virtual page, from which the head finds the second page
   always_comb begin
     l1_ctx = l1_q;
-    if (l1_tlb_hit) begin
+    if (l1_tlb_hit && !l1_q.split) begin
       l1_ctx.page       = vpn_t'(l1_tlb_ppn);
       l1_ctx.translated = 1'b1;
     end
@@ -325,7 +352,8 @@ module hw_lsu_ld_pipe
   assign csb_search_o.mask   = l1_mask_q;
 
   // Loads that can still write back in L4
-  assign l1_wake = l1_live && (l1_q.op == OP_LOAD) && !l1_q.split && l1_ctx.translated
+  assign l1_wake = l1_live && (l1_q.op == OP_LOAD) && !l1_q.split && !l1_q.half
+                   && l1_ctx.translated
                    && !l1_ctx.exc && !l1_barrier_q;
 
   // Wake events seen from L1 on
@@ -369,7 +397,7 @@ module hw_lsu_ld_pipe
   assign wake_valid_o = l2_wake_q;
   assign wake_pdst_o  = l2_q.pdst;
 
-  assign l2_o.valid      = l2_valid_q && !l2_flush;
+  assign l2_o.valid      = l2_valid_q && !l2_flush && !l2_q.half;
   assign l2_o.lq_ptr     = l2_q.lq_ptr;
   assign l2_o.translated = l2_q.translated;
   assign l2_o.ppn        = l2_q.page[PPN_W-1:0];
@@ -455,7 +483,7 @@ module hw_lsu_ld_pipe
 
   always_comb begin
     l3_result             = '0;
-    l3_result.valid       = l3_valid_q && !l3_flush;
+    l3_result.valid       = l3_valid_q && !l3_flush && !l3_q.half;
     l3_result.lq_ptr      = l3_q.lq_ptr;
     l3_result.done        = l3_done && !l3_drop;
     l3_result.wait_reason = l3_drop ? WAIT_NONE : l3_reason;
@@ -477,8 +505,26 @@ module hw_lsu_ld_pipe
   // ROB head, so the violation search drops it in S3
   assign l3_take = !l3_drop && (l3_done || (l3_reason == WAIT_MISS));
 
-  assign l3_park_o.valid  = l3_valid_q && !l3_flush && !l3_take;
+  assign l3_park_o.valid  = l3_valid_q && !l3_flush && !l3_q.half && !l3_take;
   assign l3_park_o.lq_ptr = l3_q.lq_ptr;
+
+  // Split load half, returned to the ordering unit instead of the LQ
+  always_comb begin
+    l3_half       = '0;
+    l3_half.valid = l3_valid_q && !l3_flush && l3_q.half;
+    l3_half.cause = l3_q.cause;
+    l3_half.ppn   = l3_q.page[PPN_W-1:0];
+    l3_half.data  = l3_dword;
+    if (l3_q.exc) begin
+      l3_half.status = HALF_FAULT;
+    end else if (l3_done && !l3_drop) begin
+      l3_half.status = HALF_DATA;
+    end else if ((l3_reason == WAIT_MISS) && !l3_drop) begin
+      l3_half.status = HALF_MISS;
+    end else begin
+      l3_half.status = HALF_RETRY;
+    end
+  end
 
   // ===========================================================================
   // L4 writeback, cancel and LQ update
@@ -489,12 +535,14 @@ module hw_lsu_ld_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       l4_q         <= '0;
+      l4_half_q    <= '0;
       l4_wb_q      <= 1'b0;
       l4_cancel_q  <= 1'b0;
       l4_offline_q <= 1'b0;
       l4_seen_q    <= '0;
     end else begin
       l4_q         <= l3_result;
+      l4_half_q    <= l3_half;
       l4_wb_q      <= l3_result.valid && l3_result.done;
       l4_cancel_q  <= l3_woken_q && !(l3_result.valid && l3_result.done);
       l4_offline_q <= l3_offline_q;
@@ -523,6 +571,11 @@ module hw_lsu_ld_pipe
       WAIT_ADDR: l4_event = l4_seen_q.st_addr || st_addr_pulse_i;
       default:   l4_event = 1'b0;
     endcase
+  end
+
+  always_comb begin
+    half_o       = l4_half_q;
+    half_o.valid = l4_half_q.valid && !l4_flush;
   end
 
   always_comb begin
@@ -556,12 +609,15 @@ module hw_lsu_ld_pipe
   `HW_ASSERT_NEVER(a_wb_and_cancel, wb_valid_o && cancel_valid_o)
   `HW_ASSERT(a_done_written_back, l4_o.valid && l4_o.done |-> wb_valid_o)
   `HW_ASSERT(a_done_no_exc, l4_o.valid && l4_o.done |-> !l4_o.exc && !l4_o.split)
+  `HW_ASSERT_NEVER(a_half_wakes, l2_wake_q && l2_q.half)
+  `HW_ASSERT(a_half_at_head, half_o.valid |-> (l4_rob_id_q == rob_head_id_i))
   `HW_ASSERT(a_park_without_data,
              l3_park_o.valid == (l3_result.valid && !l3_result.done
                                  && (l3_result.wait_reason != WAIT_MISS)))
   `HW_ASSERT_KNOWN(a_valids_known, {dtlb_req_valid_o, l1d_req_valid_o, l1d_tag_valid_o,
                                     wake_valid_o, wb_valid_o, cancel_valid_o, l4_o.valid})
 
+  `HW_COVER(c_half_miss, half_o.valid && (half_o.status == HALF_MISS))
   `HW_COVER(c_hit_writeback, l4_o.valid && l4_o.done && !l4_o.fwd_valid)
   `HW_COVER(c_forward_writeback, l4_o.valid && l4_o.done && l4_o.fwd_valid)
   `HW_COVER(c_tlb_wake_now, l4_o.valid && (l4_o.wait_reason == WAIT_TLB) && l4_o.wake_now)

@@ -13,7 +13,7 @@ module hw_lsu_st_pipe
   // Issue and replay
   input logic       issue_valid_i,
   input st_issue_t  issue_i,
-  input sq_replay_t replay_i,
+  input st_replay_t replay_i,
 
   // Store queue
   output sq_ptr_t sq_rd_ptr_o,
@@ -38,7 +38,10 @@ module hw_lsu_st_pipe
   // L1D write prefetch
   input  logic       l1d_online_i,
   output logic       pf_valid_o,
-  output line_addr_t pf_line_o
+  output line_addr_t pf_line_o,
+
+  // Split store half at the ROB head
+  output half_rsp_t half_o
 );
 
   // ===========================================================================
@@ -54,6 +57,7 @@ module hw_lsu_st_pipe
     page_ofs_t  offset;
     byte_mask_t mask;
     logic       split;
+    logic       half;
     logic       exc;
     exc_cause_e cause;
   } st_ctx_t;
@@ -62,6 +66,7 @@ module hw_lsu_st_pipe
 
   // S0
   logic       s0_replay;
+  logic       s0_half;
   logic       s0_valid;
   logic       s0_kill;
   logic       s0_live;
@@ -94,8 +99,11 @@ module hw_lsu_st_pipe
   logic       pf_line_valid_q;
   line_addr_t pf_line_q;
 
+  half_rsp_t  s2_half_q;
+
   // S3
   sq_replay_t s3_q;
+  half_rsp_t  s3_half_q;
   rob_id_t    s3_rob_id_q;
   logic       s3_flush;
 
@@ -104,6 +112,7 @@ module hw_lsu_st_pipe
   // ===========================================================================
 
   assign s0_replay   = replay_i.valid;
+  assign s0_half     = replay_i.valid && replay_i.half;
   assign s0_valid    = replay_i.valid || issue_valid_i;
   assign sq_rd_ptr_o = s0_replay ? replay_i.sq_ptr : issue_i.sq_ptr;
 
@@ -124,8 +133,17 @@ module hw_lsu_st_pipe
     s0_ctx.offset   = s0_replay ? sq_rd_i.offset : agu_addr[PAGE_OFS_W-1:0];
     s0_ctx.mask     = dword_mask(s0_byte_ofs, sq_rd_i.size);
     s0_ctx.split    = !s0_atomic && crosses_dword(s0_byte_ofs, sq_rd_i.size);
+    s0_ctx.half     = s0_half;
     s0_ctx.exc      = s0_atomic && misaligned(s0_byte_ofs, sq_rd_i.size);
     s0_ctx.cause    = EXC_STORE_MISALIGNED;
+
+    if (s0_half) begin
+      s0_ctx.page   = replay_i.page;
+      s0_ctx.offset = replay_i.offset;
+      s0_ctx.mask   = replay_i.mask;
+      s0_ctx.split  = 1'b0;
+      s0_ctx.exc    = 1'b0;
+    end
   end
 
   // Flush kill of every stage
@@ -181,16 +199,17 @@ module hw_lsu_st_pipe
     .cause_o         (s1_tlb_cause)
   );
 
-  // SQ address write, virtual page kept on a miss or a fault
+  // SQ address write, virtual page kept on a miss or a fault, and always for a split store,
+  // whose second page is found from it at the ROB head
   always_comb begin
     s1_o             = '0;
-    s1_o.valid       = s1_live;
+    s1_o.valid       = s1_live && !s1_q.half;
     s1_o.sq_ptr      = s1_q.sq_ptr;
     s1_o.tlb_miss    = s1_tlb_miss;
     s1_o.refill_seen = s1_tlb_miss && dtlb_refill_i;
     s1_o.exc         = s1_q.exc || s1_tlb_fault;
     s1_o.split       = s1_q.split;
-    s1_o.page        = s1_tlb_hit ? vpn_t'(s1_tlb_ppn) : s1_q.page;
+    s1_o.page        = (s1_tlb_hit && !s1_q.split) ? vpn_t'(s1_tlb_ppn) : s1_q.page;
     s1_o.offset      = s1_q.offset;
     s1_o.mask        = s1_q.mask;
     s1_o.cause       = s1_tlb_fault ? s1_tlb_cause : s1_q.cause;
@@ -208,6 +227,7 @@ module hw_lsu_st_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_q            <= '0;
+      s2_half_q       <= '0;
       pf_valid_q      <= 1'b0;
       pf_line_valid_q <= 1'b0;
     end else begin
@@ -219,6 +239,17 @@ module hw_lsu_st_pipe
       s2_q.ssit_idx   <= s1_q.ssit_idx;
       pf_valid_q      <= s1_pf;
       pf_line_valid_q <= pf_line_valid_q || s1_pf;
+
+      s2_half_q.valid <= s1_live && s1_q.half;
+      s2_half_q.cause <= s1_tlb_cause;
+      s2_half_q.ppn   <= s1_tlb_ppn;
+      if (s1_tlb_fault) begin
+        s2_half_q.status <= HALF_FAULT;
+      end else if (s1_tlb_hit) begin
+        s2_half_q.status <= HALF_DATA;
+      end else begin
+        s2_half_q.status <= HALF_RETRY;
+      end
     end
   end
 
@@ -243,10 +274,13 @@ module hw_lsu_st_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_q <= '0;
+      s3_q      <= '0;
+      s3_half_q <= '0;
     end else begin
-      s3_q.valid  <= search_o.valid;
-      s3_q.sq_ptr <= s2_q.sq_ptr;
+      s3_q.valid      <= search_o.valid && !s2_half_q.valid;
+      s3_q.sq_ptr     <= s2_q.sq_ptr;
+      s3_half_q       <= s2_half_q;
+      s3_half_q.valid <= s2_half_q.valid && !s2_flush;
     end
   end
 
@@ -257,18 +291,25 @@ module hw_lsu_st_pipe
   assign s3_o.valid  = s3_q.valid && !s3_flush;
   assign s3_o.sq_ptr = s3_q.sq_ptr;
 
+  // A half returns in S3, after its violation search in S2
+  always_comb begin
+    half_o       = s3_half_q;
+    half_o.valid = s3_half_q.valid && !s3_flush;
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
-  `HW_ASSERT(a_replay_after_miss, replay_i.valid |-> sq_rd_i.tlb_wait)
+  `HW_ASSERT(a_replay_after_miss, replay_i.valid && !replay_i.half |-> sq_rd_i.tlb_wait)
   `HW_ASSERT(a_issue_op, s0_valid |-> op_has_sq(sq_rd_i.op))
   `HW_ASSERT(a_tlb_request_live, dtlb_req_valid_o |-> $past(s0_valid && !s0_kill))
   `HW_ASSERT_NEVER(a_miss_and_exc, s1_o.valid && s1_o.tlb_miss && s1_o.exc)
-  `HW_ASSERT(a_search_after_write, search_o.valid |-> $past(s1_o.valid && s1_tlb_hit))
+  `HW_ASSERT(a_search_after_write, search_o.valid |-> $past(s1_live && s1_tlb_hit))
+  `HW_ASSERT(a_half_at_head, half_o.valid |-> (s3_rob_id_q == rob_head_id_i))
   `HW_ASSERT(a_done_after_search, s3_o.valid |-> $past(search_o.valid))
-  `HW_ASSERT(a_prefetch_after_hit, pf_valid_o |-> $past(s1_o.valid && s1_tlb_hit))
+  `HW_ASSERT(a_prefetch_after_hit, pf_valid_o |-> $past(s1_live && s1_tlb_hit))
   `HW_ASSERT_KNOWN(a_valids_known, {dtlb_req_valid_o, s1_o.valid, search_o.valid, s3_o.valid,
                                     pf_valid_o})
 

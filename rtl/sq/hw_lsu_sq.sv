@@ -25,7 +25,8 @@ module hw_lsu_sq
     input rob_id_t       flush_rob_id_i,
 
     // Store pipes
-    output sq_replay_t [ST_PIPES-1:0] replay_o,
+    output st_replay_t [ST_PIPES-1:0] replay_o,
+    input  st_replay_t                half_req_i,
     output logic       [ST_PIPES-1:0] issue_ready_o,
     input  sq_ptr_t    [ST_PIPES-1:0] rd_ptr_i,
     output sq_rd_t     [ST_PIPES-1:0] rd_o,
@@ -49,7 +50,11 @@ module hw_lsu_sq
     // Ordering unit
     output sq_head_t head_view_o,
     input  logic     head_done_i,
-    output logic     committed_empty_o
+    output logic     committed_empty_o,
+    input  logic     split_done_i,
+    input  logic     split_ppn_we_i,
+    input  ppn_t     split_ppn_lo_i,
+    input  ppn_t     split_ppn_hi_i
 );
 
   // ===========================================================================
@@ -71,6 +76,7 @@ module hw_lsu_sq
     logic pred_valid;
     logic exc;
     logic split;
+    logic split_done;    // both halves translated and searched at the ROB head
   } sq_ctrl_t;
 
   typedef struct packed {
@@ -268,7 +274,8 @@ module hw_lsu_sq
     assign replay_req[i] = ctrl_q.valid && ctrl_q.tlb_wait && ctrl_q.tlb_ready && !ctrl_q.in_pipe;
 
     assign cmpl_req[i] = ctrl_q.valid && !ctrl_q.committed && ctrl_q.addr_done
-                         && ctrl_q.data_valid && !ctrl_q.exc && !ctrl_q.split
+                         && ctrl_q.data_valid && !ctrl_q.exc
+                         && (!ctrl_q.split || ctrl_q.split_done)
                          && (info_q.op == OP_STORE) && !ctrl_q.reported && !ctrl_q.head_done;
 
     // Next state
@@ -310,6 +317,9 @@ module hw_lsu_sq
       end
       if (head_done_i && cmt_sel_q[i]) begin
         ctrl_d.head_done = 1'b1;
+      end
+      if (split_done_i && cmt_sel_q[i]) begin
+        ctrl_d.split_done = 1'b1;
       end
       if (commit_we[i]) begin
         ctrl_d.committed = 1'b1;
@@ -476,6 +486,44 @@ module hw_lsu_sq
   // SC and AMO were performed by the L1D, so they leave alone without a CSB write
   assign drain_atomic = (committed_cnt != '0) && (read[ReadHead].info.op != OP_STORE);
 
+  // Split store halves
+  logic                           drain_split;
+  logic                           split_lo_done_q;
+  logic                           split_lo_done_d;
+  ppn_t                           split_ppn_lo_q;
+  ppn_t                           split_ppn_hi_q;
+  byte_mask_t                     split_size_bytes;
+  logic        [            15:0] split_bytes;
+  logic        [             6:0] split_hi_shift;
+  xdata_t                         split_hi_data;
+  logic        [DW_IN_PAGE_W-1:0] split_dw_hi;
+  csb_insert_t                    split_lo;
+  csb_insert_t                    split_hi;
+
+  assign drain_split = (committed_cnt != '0) && (read[ReadHead].info.op == OP_STORE)
+                    && read[ReadHead].ctrl.split;
+  assign split_size_bytes = dword_mask(3'd0, read[ReadHead].info.size);
+  assign split_bytes = {8'h00, split_size_bytes} << read[ReadHead].addr.offset[DWORD_OFS_W-1:0];
+  assign split_dw_hi = read[ReadHead].view.dw_idx + DW_IN_PAGE_W'(1);
+
+  // The second half holds the bytes that the shift into the first doubleword dropped
+  assign split_hi_shift = 7'd64 - {1'b0, read[ReadHead].addr.offset[DWORD_OFS_W-1:0], 3'b000};
+  assign split_hi_data = read[ReadHead].data >> split_hi_shift;
+
+  always_comb begin
+    split_lo.valid = 1'b1;
+    split_lo.line = {split_ppn_lo_q, read[ReadHead].view.dw_idx[DW_IN_PAGE_W-1:DwInLineW]};
+    split_lo.dw_in_line = read[ReadHead].view.dw_idx[DwInLineW-1:0];
+    split_lo.mask = split_bytes[7:0];
+    split_lo.data = read[ReadHead].view.data;
+
+    split_hi.valid = 1'b1;
+    split_hi.line = {split_ppn_hi_q, split_dw_hi[DW_IN_PAGE_W-1:DwInLineW]};
+    split_hi.dw_in_line = split_dw_hi[DwInLineW-1:0];
+    split_hi.mask = split_bytes[15:8];
+    split_hi.data = split_hi_data;
+  end
+
   always_comb begin
     csb_insert_o = '0;
     for (int k = 0; k < CSB_INSERT_W; k++) begin
@@ -488,13 +536,25 @@ module hw_lsu_sq
     end
     csb_insert_o[0].valid = (committed_cnt != '0) && (read[ReadHead].info.op == OP_STORE);
     csb_insert_o[1].valid = csb_insert_o[0].valid && (committed_cnt >= CmtCntW'(2)) &&
-        (read[ReadNext].info.op == OP_STORE);
+        (read[ReadNext].info.op == OP_STORE) && !read[ReadNext].ctrl.split;
+
+    // A split store leaves alone. Once the CSB has its first half, the second goes alone.
+    if (drain_split) begin
+      csb_insert_o[0]       = split_lo_done_q ? split_hi : split_lo;
+      csb_insert_o[1]       = split_hi;
+      csb_insert_o[1].valid = !split_lo_done_q;
+    end
   end
 
   always_comb begin
     leave_cnt = 2'(csb_accept_i[0]) + 2'(csb_accept_i[0] && csb_accept_i[1]);
+    split_lo_done_d = 1'b0;
     if (drain_atomic) begin
       leave_cnt = 2'd1;
+    end
+    if (drain_split) begin
+      leave_cnt       = 2'((split_lo_done_q && csb_accept_i[0]) || csb_accept_i[1]);
+      split_lo_done_d = !csb_accept_i[1] && (split_lo_done_q ? !csb_accept_i[0] : csb_accept_i[0]);
     end
     leave      = '0;
     head_sel_d = head_sel_q;
@@ -512,21 +572,31 @@ module hw_lsu_sq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q     <= '0;
-      cmt_q      <= '0;
-      tail_q     <= '0;
-      head_sel_q <= entry_vec_t'(1);
-      cmt_sel_q  <= entry_vec_t'(1);
-      kill_q     <= '0;
-      walk_q     <= 1'b0;
+      head_q          <= '0;
+      cmt_q           <= '0;
+      tail_q          <= '0;
+      head_sel_q      <= entry_vec_t'(1);
+      cmt_sel_q       <= entry_vec_t'(1);
+      kill_q          <= '0;
+      walk_q          <= 1'b0;
+      split_lo_done_q <= 1'b0;
     end else begin
-      head_q     <= head_d;
-      cmt_q      <= cmt_d;
-      tail_q     <= tail_d;
-      head_sel_q <= head_sel_d;
-      cmt_sel_q  <= cmt_sel_d;
-      kill_q     <= kill;
-      walk_q     <= |kill;
+      head_q          <= head_d;
+      cmt_q           <= cmt_d;
+      tail_q          <= tail_d;
+      head_sel_q      <= head_sel_d;
+      cmt_sel_q       <= cmt_sel_d;
+      kill_q          <= kill;
+      walk_q          <= |kill;
+      split_lo_done_q <= split_lo_done_d;
+    end
+  end
+
+  // Pages of the split store finished last at the ROB head
+  always_ff @(posedge clk_i) begin
+    if (split_ppn_we_i) begin
+      split_ppn_lo_q <= split_ppn_lo_i;
+      split_ppn_hi_q <= split_ppn_hi_i;
     end
   end
 
@@ -544,7 +614,7 @@ module hw_lsu_sq
 
   // A flush in the pick cycle is applied after the pick, to keep the ROB id compare off
   // the priority chain. Killed entries are the youngest, so only the later picks can die.
-  sq_replay_t [ST_PIPES-1:0] replay_d;
+  st_replay_t [ST_PIPES-1:0] replay_d;
 
   hw_lsu_sq_pick #(
       .Depth(SQ_DEPTH)
@@ -557,13 +627,19 @@ module hw_lsu_sq
       .onehot_o(replay_pick)
   );
 
-  assign replay_grant = replay_pick[0] | replay_pick[1];
+  // A split store half takes pipe 0, and the oldest pick moves to pipe 1
+  assign replay_grant = half_req_i.valid ? replay_pick[0] : (replay_pick[0] | replay_pick[1]);
 
   always_comb begin
     for (int p = 0; p < ST_PIPES; p++) begin
+      replay_d[p]             = '0;
       replay_d[p].valid       = replay_pick_valid[p] && !(|(replay_pick[p] & kill));
       replay_d[p].sq_ptr.idx  = read[ReadReplay+p].idx;
       replay_d[p].sq_ptr.wrap = read[ReadReplay+p].info.wrap;
+    end
+    if (half_req_i.valid) begin
+      replay_d[1] = replay_d[0];
+      replay_d[0] = half_req_i;
     end
   end
 
@@ -692,7 +768,10 @@ module hw_lsu_sq
   `HW_ASSERT_NEVER(a_accept_unoffered,
                    |(csb_accept_i & ~{csb_insert_o[1].valid, csb_insert_o[0].valid}))
   `HW_ASSERT_NEVER(a_head_done_unseen, head_done_i && !head_view_o.valid)
+  `HW_ASSERT_NEVER(a_split_done_unseen, split_done_i && !(head_view_o.valid && head_view_o.split))
   `HW_ASSERT_ONEHOT0(a_walk_single_edge, walk_edge)
+  `HW_ASSERT_NEVER(a_split_ppn_busy, split_ppn_we_i && drain_split)
+  `HW_COVER(c_split_second_alone, drain_split && split_lo_done_q)
   `HW_ASSERT(a_head_sel_matches, head_sel_q == decode(head_q.idx))
   `HW_ASSERT(a_cmt_sel_matches, cmt_sel_q == decode(cmt_q.idx))
   `HW_ASSERT_HANDSHAKE(a_insert_held, csb_insert_o[0].valid, csb_accept_i[0], csb_insert_o[0])

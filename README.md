@@ -59,6 +59,9 @@ whose line is invalidated.
   write a cycle without a bubble, with per-build merge and drain rules.
 - FENCE, FENCE.TSO, FENCE.I, LR, SC and AMO at the ROB head, precise page,
   access and misalignment faults, and a head-busy flag for atomics.
+- Loads and stores that cross a doubleword, executed at the ROB head as two
+  aligned halves through pipe 0, with the second page translated there and
+  two CSB inserts at commit.
 - Invalidation search for both builds, control and status registers and event
   counters (`sw/hw_lsu_regs.h`).
 
@@ -106,7 +109,7 @@ make target named in each row. The target tests are also pass criteria of
 | Stores to distinct lines | 0.95 line writes a cycle | 1.000 | 1.000 | `make test` (`dr13_line_writes`, 5,000-cycle window) |
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`) |
 | Target 3: store-set squashes and false waits | 1 per 1,000 loads, 2% | not measured | not measured | none yet |
-| Top-level tests | all pass | 38 pass, 4 known | 38 pass, 4 known | `make test` |
+| Top-level tests | all pass | 47 pass | 46 pass, 1 known | `make test` |
 | Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 25 killed, 1 waived, 2 pending | | `make mutants` |
 | Murphi message model | no error | 63,231 states, 2 s | 41,034 states, 1 s | `make model` |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 48 s | `make model` |
@@ -136,12 +139,16 @@ minimum input delay of zero.
 
 Each entry below is one known issue, with its reason.
 
-1. Loads and stores that cross an 8-byte boundary are not built. Such an
-   operation is marked and parks at the ROB head, where it waits forever, so
-   a program that makes one hangs. The tests `crossing`, `model_split_leave`,
-   `model_split_wait` and `model_split_complete` fail for this reason and are
-   listed in `dv/tests/known_issues.txt`. The page-crossing store case of the
-   design review (DR-16) waits with them.
+1. Loads and stores that cross a doubleword run only at the ROB head, one at
+   a time, after the store buffers drain (loads) or the SQ holds no committed
+   store (stores). No test crosses a page, faults in a second half or makes
+   the CSB take only the first half of a split store (DR-16, DR-25, DR-26),
+   and the halves of a split load are not compared with the RVWMO marked
+   loads. The test `crossing` fails on the RVTSO build, because the
+   reference model's write-order check does not accept the two line writes
+   of a store that crosses a line, and it is listed in
+   `dv/tests/known_issues.txt`. The reference model also translates only the
+   first byte of an access, so it cannot check a page crossing.
 2. Target 3 is not measured, and the store-set predictor has no test of its
    own. Its mutant rows are not in CI, and rows M11 and M18 of other units
    wait for that test (`dv/mutants/pending.txt`). The false-wait counter
