@@ -847,7 +847,8 @@ request for one cycle, the replay select of that queue gives the next cycle's
 pipe 0 slot to it and lowers that pipe's issue ready, and the oldest ready
 replay that the select had picked for pipe 0 moves to pipe 1. A half pass
 carries its own virtual page, doubleword and byte mask and is translated in L1
-or S1. It changes no LQ or SQ entry state and raises no wakeup. Its outcome
+or S1. It raises no wakeup and changes no LQ or SQ entry state, except that
+a load half that misses sets the response-owed bit of its index. Its outcome
 returns to the ordering unit from L4 (load) or S3 (store). The second half is
 sent first, so that a fault of the second page is found before any load half
 takes data. A half that misses in the DTLB, or that the L1D refuses, is sent
