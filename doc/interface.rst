@@ -226,10 +226,11 @@ An access that crosses a doubleword is performed as two parts at the ROB
 head, the part in the first doubleword and the part in the next. A fault of
 the first page is reported with the access address as ``tval``. A fault of the
 second part is reported with the address of the next doubleword, which is
-the first byte of the second page when the access crosses a page. A load or
-store that faults never writes back, never reaches the CSB, and sends no L1D
-request that is not killed. A crossing load writes back only after every
-older store has been written to the L1D.
+the first byte of the second page when the access crosses a page. A store
+that faults never reaches the CSB, and a load that faults never writes back.
+The second part is translated first, so a fault of the second page is found
+before either part of a load reads the L1D. A crossing load writes back only
+after every older store has been written to the L1D.
 
 ========================== ==== =============================================
 Cause                      Code Raised by
