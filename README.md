@@ -110,7 +110,7 @@ make target named in each row. The target tests are also pass criteria of
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`) |
 | Target 3: store-set squashes and false waits | 1 per 1,000 loads, 2% | not measured | not measured | none yet |
 | Top-level tests | all pass | 47 pass | 46 pass, 1 known | `make test` |
-| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 25 killed, 1 waived, 2 pending | | `make mutants` |
+| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 26 killed, 2 pending | | `make mutants` |
 | Murphi message model | no error | 63,231 states, 2 s | 41,034 states, 1 s | `make model` |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 48 s | `make model` |
 
@@ -178,7 +178,8 @@ Each entry below is one known issue, with its reason.
    store stream makes about four writes per line.
 10. Loads younger than a barrier (a fence, or an acquire LR, SC or AMO) send
     an L1D request that is killed in L2.
-11. Mutant M19 survives and is waived (`dv/mutants/waivers.txt`). Mutants run
+11. Mutant M19 is still listed in `dv/mutants/waivers.txt`, but the pipe
+    assertion `a_tlb_request_live` now kills it in `random_mix`. Mutants run
     on the RVWMO build unless a row names RVTSO.
 12. Two-instance litmus tests, Spike traces, coverage, formal proofs and
     layout are not built yet.
