@@ -99,8 +99,7 @@ Microarchitecture Specification*.
      - High
      - A load that finds an older split store in the SQ waits until it leaves
        the SQ. Section "Disambiguation and forwarding".
-     - ``dv test model_split_wait``, a known issue until split
-       accesses are built
+     - ``dv test model_split_wait``
    * - DR-9
      - The dispatch ready is registered, so wrong-path slots presented in a
        flush cycle were allocated and survived the walk-back.
@@ -165,8 +164,8 @@ Microarchitecture Specification*.
        its second half was written to the wrong page at the ROB head.
      - High
      - The virtual page is kept until the store reaches the ROB head, where
-       the second page is translated.
-     - Not built yet (split accesses)
+       the second page is translated. Section "Memory order".
+     - Not yet covered (split store across a page)
    * - DR-17
      - A DTLB refill pulse during the L1 to L3 window of an operation that
        missed was lost, and the operation waited for a pulse that never
@@ -343,3 +342,20 @@ Microarchitecture Specification*.
        in the selection cycle and for two stores of one cycle to one line.
      - assertion ``a_merge_sent`` in ``hw_lsu_csb``, ``dv test
        model_merge_write_stage`` and ``dv test csb_select_merge``
+     - Not yet covered (marked load and an older load of another page)
+   * - DR-26
+     - The CSB accepted the first insert of a committed split store and
+       refused the second. The SQ offered both again, so the first half was
+       written twice, and a store of another hart to those bytes between the
+       two writes was lost.
+     - High
+     - The SQ records that the first half was taken and then offers the
+       second half alone. Section "Memory order".
+     - Not yet covered (split store drain with one free CSB entry)
+   * - DR-27
+     - A split load at the ROB head read its first half, and the second page
+       then faulted. The first half had already reached the L1D.
+     - Medium
+     - The second half is sent first. The first page was translated without
+       a fault by the load's first pass. Section "Memory order".
+     - Not yet covered (split load with a faulting second page)
