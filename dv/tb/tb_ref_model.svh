@@ -248,7 +248,8 @@ class tb_ref_model;
         union_mask = union_mask | unwritten[line][k].mask;
         if (union_mask == mask && (merged & byte_bits(mask)) == (data & byte_bits(mask))) begin
           match = k;
-          if (other < 0 || unwritten[line][k].seq < other) ordered_match = k;
+          // The two halves of a store that crosses a line share one number
+          if (other < 0 || unwritten[line][k].seq <= other) ordered_match = k;
         end
       end
     end
