@@ -342,7 +342,6 @@ Microarchitecture Specification*.
        in the selection cycle and for two stores of one cycle to one line.
      - assertion ``a_merge_sent`` in ``hw_lsu_csb``, ``dv test
        model_merge_write_stage`` and ``dv test csb_select_merge``
-     - Not yet covered (marked load and an older load of another page)
    * - DR-26
      - The CSB accepted the first insert of a committed split store and
        refused the second. The SQ offered both again, so the first half was

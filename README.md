@@ -9,10 +9,10 @@ core. It has a 64-entry load queue, a 48-entry store queue, two load pipes, two
 store address pipes, store-set dependence prediction and a 16-line committed
 store buffer (CSB). Loads run ahead of older stores whose addresses are not yet
 known, and a wrong guess is repaired by a flush from the load's ROB entry. The
-memory model is a build parameter (`MemModel`): the RVWMO build lets the CSB
-merge into any open entry of a line and drain in any order, and the RVTSO build
-drains strictly first in, first out and squashes an executed, uncommitted load
-whose line is invalidated.
+memory model is a build parameter (`MemModel`). The RVWMO build lets the CSB
+coalesce stores and send its lines out of order, and the RVTSO build drains it
+strictly first in, first out and squashes an executed, uncommitted load whose
+line is invalidated.
 
 ```
                       rename and dispatch (4 a cycle)
@@ -121,35 +121,115 @@ make target named in each row. The target tests are also pass criteria of
 |---|---|---|---|---|
 | Target 1: unaliased all-hit mix, 10,000 cycles | 1.9 loads and 0.95 stores a cycle | 2.000 and 1.000 | 2.000 and 1.000 | `make test` (`target1_hit_mix`) |
 | Target 2: 8-byte sequential store stream | 1.8 stores retired a cycle | 2.000 | 2.000 | `make test` (`target2_store_stream`, 5,000-cycle window) |
-| Store stream with 12-cycle write misses | 1.8 stores a cycle | 2.000 | 2.000 | `make test` (`dr11_store_miss`, 5,000-cycle window) |
+| Line writes of that stream with a ready L1D | one per full line | 1.000 | 1.000 | `make test` (`csb_stream_one_write`, 1,437 lines) |
+| Store stream with 12-cycle write misses | 1.8 stores a cycle | 2.000 | 2.000 | `make test` (`dr11_store_miss`, `csb_stream_miss_wmo`) |
 | Stores to distinct lines | 0.95 line writes a cycle | 1.000 | 1.000 | `make test` (`dr13_line_writes`, 5,000-cycle window) |
-| Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`) |
-| Target 3: store-set squashes and false waits | 1 per 1,000 loads, 2% | not measured | not measured | none yet |
-| Top-level tests | all pass | 47 pass | 46 pass, 1 known | `make test` |
-| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 26 killed, 2 pending | | `make mutants` |
-| Murphi message model | no error | 63,231 states, 2 s | 41,034 states, 1 s | `make model` |
-| Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 48 s | `make model` |
+| Target 3: violation squashes per 1,000 loads | at most 1 | 0.000 | 0.000 | `make test` (`target3_store_sets`, 20,000 loads after a warm-up of 800) |
+| Target 3: loads with a false wait | at most 2% | 0.000% | 0.000% | `make test` (`target3_store_sets`) |
+| Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
+| CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
+| Tests (top level, unit and litmus) | all pass | @WMO@ | @TSO@ | `make test` |
+| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | @MUT@ | | `make mutants` |
+| `.ci/run` on the 8-core machine | ten minutes | @CI@ | | `.ci/run` |
+| Murphi message model | no error | 63,231 states, 2 s | 41,034 states, 1 s | `make model` (not rerun for this release) |
+| Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 48 s | `make model` (not rerun for this release) |
 
-Synthesis was run once, on an RTL snapshot taken before the last fixes of
-this release (the violation-search exclusion, the RVWMO late-port check and
-the flop-driven miss-data ready), by `make -C syn synth BUILD=RVWMO` and
-`BUILD=RVTSO`. The timing is before placement, with ideal clocks and no
-wires, and each build took about 1.5 hours.
+The target 3 trace repeats a loop of 200 loads and 100 stores with fixed PCs,
+in which ten load and store pairs alias in every iteration (5% of the loads)
+and each aliasing store's address arrives 10 cycles late. The test checks
+`CNT_VIOLATIONS`, `CNT_FALSE_WAITS`, `CNT_PRED_WAITS` and `CNT_LOADS` against
+the testbench's own count of the same events.
+
+### Two-hart litmus tests
+
+Two LSU instances share one coherent memory model (`dv/unit/litmus`). Each
+shape runs 175 iterations with random timing in its plain form, with fences,
+with FENCE.TSO and with `.aq`/`.rl` (AMOSWAP.rl and LR.aq). For IRIW the two
+LSUs are the readers and the memory model injects the two writes. The
+allowed outcomes come from an axiomatic model of each build in the same
+testbench, checked first against the published tables. No forbidden
+outcome was seen. The table below gives the relaxed outcome of the plain
+shapes, as reported by `make test` (`litmus/*`).
+
+| Shape | RVWMO | RVTSO |
+|---|---|---|
+| MP | allowed, seen | forbidden, not seen |
+| SB | allowed, seen | allowed, seen |
+| LB | allowed, not seen | forbidden, not seen |
+| IRIW | allowed, not seen | forbidden, not seen |
+| 2+2W | allowed, not seen | forbidden, not seen |
+
+### Spike traces
+
+Debian has no Spike package. The PyPI package `spike` 0.0.5.dev20 carries
+the Spike simulator with `--log-commits`, and it was used to make the
+traces. Four bare-metal programs in `dv/tests/cases/` are built with
+`riscv64-unknown-elf-gcc -march=rv64ima_zifencei -mabi=lp64` and run on it.
+`make_trace.py` turns each commit log into a memory trace, and the traces
+are committed as generated files. `make -C dv/tests/cases check` rebuilds
+them and compares (it needs gcc-riscv64-unknown-elf, device-tree-compiler
+and the PyPI package, and is not part of CI). The testbench replays each
+trace with random issue order and timing, and every load, LR, SC and AMO
+value must equal Spike's.
+
+| Test | Program | Operations | Values checked |
+|---|---|---|---|
+| `trace_sizes` | `sizes.c` | 2,940 | 2,156 |
+| `trace_copy_list` | `copy_list.c` | 4,065 | 2,108 |
+| `trace_hash_sort` | `hash_sort.c` | 3,919 | 2,096 |
+| `trace_atomics` | `atomics.c` | 672 | 295 |
+
+### Synthesis
+
+Synthesis was run by `make synth` on the RTL of the previous release (commit
+64e5fda), which lacks the changes of this one, with each unit kept as its own
+module so that the report counts cells per unit. The timing is before
+placement, with ideal clocks and no wires, using the SDC of this release.
+Each build took about 2.5 hours on a shared machine.
 
 | Figure | RVWMO | RVTSO |
 |---|---|---|
-| Cells | 524,819 | 497,219 |
-| Flops | 38,085 | 37,891 |
-| Area | 74,630 um2 | 71,827 um2 |
+| Cells | 507,172 | 502,071 |
+| Flops | 38,826 | 38,760 |
+| Area, with the four RAM macros | 73,801 um2 | 73,052 um2 |
 | RAM macros | 4 x fakeram7_2048x39 | 4 x fakeram7_2048x39 |
-| Worst setup slack, WC, 2,500 ps | +205.9 ps | +173.4 ps |
-| Worst hold slack, BC | -7.8 ps (144 endpoints) | -7.8 ps (145 endpoints) |
+| Worst setup slack, WC, 2,500 ps | @WMOSETUP@ | +1.7 ps |
+| Worst hold slack, BC | @WMOHOLD@ | +24.2 ps |
 
-The worst setup paths of RVWMO start at `dtlb_rsp_i` and end at the LQ
-entries' drop flags, and those of RVTSO run from `rob_head_id_i` to the LQ
-squash register. The worst register-to-register paths are the 64-bit event
-counters (+549 ps). Every failing hold path starts at an input port with a
-minimum input delay of zero.
+The cells of each unit are given in the table below (RVWMO build).
+
+| Unit | Cells | Flops |
+|---|---|---|
+| LQ | 202,135 | 11,615 |
+| CSB | 116,773 | 11,156 |
+| SQ | 112,009 | 9,516 |
+| Store-set predictor | 35,198 | 2,801 |
+| Forwarding | 17,517 | 412 |
+| Registers and counters | 8,843 | 1,274 |
+| Load pipes (two) | 7,106 | 1,116 |
+| Store pipes (two) | 4,498 | 588 |
+| Ordering unit | 2,323 | 347 |
+| Dispatch | 730 | 1 |
+
+The LQ, CSB and SQ hold 85% of the cells. The flops are close to the plan's
+33,000, but the logic per flop is not. The LQ repeats per entry the store
+violation compare for two store pipes, the invalidation compare, the age of
+the entry and of its SQ pointers, and the wake test, and it reads its
+entries through several wide 64-to-1 ports. The CSB writes each of its
+16 x 64 data bytes from two insert ports and reads them out through a 16-to-1
+line-wide mux, and about 14,000 of its cells are buffers on those fan-outs.
+The SQ has nine read ports over its 48 entries. None of these has been
+reduced yet.
+
+The worst setup path of RVTSO runs from `rob_head_id_i` through the
+forwarding result into the LQ squash register. With the SDC of this release
+every port has a minimum delay from a model of the neighbour's flop (a
+30 ps clock-to-output time at the BC corner for inputs, a 10 ps hold time
+for outputs), and hold is met at both corners. The reset release keeps the
+input budgets, and its recovery and removal checks are reported apart,
+because before placement its net reaches every control flop unbuffered
+(about -20 ns). They are timed with the rest once the flow buffers the net
+in layout.
 
 ## Known issues
 
@@ -158,47 +238,57 @@ Each entry below is one known issue, with its reason.
 1. Loads and stores that cross a doubleword run only at the ROB head, one at
    a time, after the store buffers drain (loads) or the SQ holds no committed
    store (stores). No test crosses a page, faults in a second half or makes
-   the CSB take only the first half of a split store (DR-16, DR-25, DR-26),
+   the CSB take only the first half of a split store (DR-16, DR-26, DR-27),
    and the halves of a split load are not compared with the RVWMO marked
-   loads. The test `crossing` fails on the RVTSO build, because the
-   reference model's write-order check does not accept the two line writes
-   of a store that crosses a line, and it is listed in
-   `dv/tests/known_issues.txt`. The reference model also translates only the
-   first byte of an access, so it cannot check a page crossing.
-2. Target 3 is not measured, and the store-set predictor has no test of its
-   own. Its mutant rows are not in CI, and rows M11 and M18 of other units
-   wait for that test (`dv/mutants/pending.txt`). The false-wait counter
-   counts every written-back load that was replayed after a predicted
-   dependence in store-set mode, so it can count too many.
-3. A training of the store-set predictor holds dispatch for two or three
-   cycles, one more than a write alone needs, because the one-port SSIT is
-   read before it is written.
-4. The synthesized design has about 525,000 cells and 38,000 flops, against
-   the plan's estimate of 200,000 cells and 33,000 flops. The LQ, SQ and CSB
-   hold most of the logic. The figures come from an older RTL snapshot, no
-   layout has been run, and `make pnr` does not exist yet.
-5. Hold fails at the BC corner by up to 7.8 ps on paths from input ports,
-   because the SDC sets a minimum input delay of zero. The `rst_ni` path is a
-   false path, so recovery and removal are not timed.
-6. The flush and ROB-head inputs have about 1.7 ns of logic behind them
-   (`flush_rob_id_i` into the SQ completion select, `rob_head_id_i` into the
-   LQ squash select), which leaves little room if the ROB drives them late.
-7. The violation search still matches a load in L2 that parks later for a
-   reason found only in L3 (data not yet written, partial overlap, a CSB
-   overlap, MSHRs busy, a barrier), and a load parked for the ROB head (LR,
-   split). Such a load is squashed without need.
-8. The RVWMO marked-load check compares only the page offset and the byte
-   mask, so a load of another page can squash a marked load without need.
-9. Both builds send CSB entries oldest first. An entry stops taking stores
-   when it becomes the next to send, so with an always-ready L1D a sequential
-   store stream makes about four writes per line.
-10. Loads younger than a barrier (a fence, or an acquire LR, SC or AMO) send
-    an L1D request that is killed in L2.
-11. Mutant M19 is still listed in `dv/mutants/waivers.txt`, but the pipe
-    assertion `a_tlb_request_live` now kills it in `random_mix`. Mutants run
-    on the RVWMO build unless a row names RVTSO.
-12. Two-instance litmus tests, Spike traces, coverage, formal proofs and
-    layout are not built yet.
-13. `.ci/run` took 13 minutes 45 seconds on the 8-core machine it was
-    measured on, over the ten-minute aim, mostly in the mutant builds. It was
-    not measured on a 2-core machine.
+   loads. The reference model translates only the first byte of an access,
+   so it cannot check a page crossing. If the first page faults when it is
+   translated again at the head, the second half has already read the L1D.
+2. A load parked on a condition that already holds is replayed three cycles
+   after its park, where the specification gives two. The unit test
+   `lq/wake_level_latency` fails on both builds for this reason and is
+   listed in `dv/tests/known_issues.txt`.
+3. The replay request (`replay_valid_o`, `replay_rob_id_o`) is decided in S3
+   from that cycle's L1D response and flush, so it leaves the block through
+   logic from input ports. Its timing has not been measured, because the
+   synthesis figures above come from the previous release's RTL. The same
+   holds for the barrier compare in L0, the wider RVWMO marked-load compare,
+   the training read on idle SSIT copies and the split-access muxes.
+4. The design has about 505,000 cells against the plan's 200,000, and the
+   LQ, CSB and SQ were not reduced in this release (see Synthesis). Layout
+   has not been run and `make pnr` does not exist yet.
+5. The worst setup slack of RVTSO is +1.7 ps, on the path from
+   `rob_head_id_i` into the LQ squash register, which leaves no room if the
+   ROB drives its head late.
+6. Reset recovery and removal are timed only after the flow buffers the reset
+   net, and no layout has been run.
+7. Some CSB hold-back rules cannot be isolated at the ports: the drain
+   request of a head operation and the rule for fewer than two free entries.
+   The testbench L1D never returns the done responses of one line out of
+   order, so the CSB assertion on that order is never triggered, and no test
+   reaches the case that the four-cycle reuse delay of a freed entry covers
+   (CSB-5). The 80-cycle bound is measured from a store's retirement, with 4
+   cycles of slack.
+8. The write-miss stream tests see no write miss at the write port, because
+   the store pipes' prefetches hide them. An L1D that drops the prefetch hint
+   would give the RVTSO build far less than target 2 on a missing stream.
+9. A load that waits on the younger store of its set is counted as a false
+   wait even when the older store of the set aliased it, as the definition
+   of a false wait gives. The count misses a wait whose store's SQ entry is
+   reused before the load's next pass reaches L2.
+10. A violation candidate that a flush kills in S3 is dropped with its
+    store-set training.
+11. The litmus tests use doubleword accesses, AMOSWAP and LR only, with no
+    SC, fault or same-address pair in one hart, and the memory model
+    performs writes in acceptance order. Under RVWMO the relaxed outcomes of
+    LB, IRIW and 2+2W were not seen, because stores reach the L1D only after
+    retirement.
+12. The Spike traces run on one hart with no invalidation, forced SC failure
+    or flush of a reservation, so they never show a failing SC.
+13. The SQ and LQ unit testbenches record where the specification leaves an
+    output open, and accept either reading there (comments in
+    `dv/unit/sq` and `dv/unit/lq`).
+14. Coverage, SymbiYosys proofs and layout are not built. The Murphi models
+    were not rerun for this release and do not model the CSB hold-back.
+15. `.ci/run` took @CI@ on the 8-core machine it was measured on, against
+    the ten-minute aim. Most of it is the mutant builds and the litmus
+    testbench, which compiles two LSU instances.
