@@ -36,6 +36,7 @@ module tb_lq_top
       .retire_cnt_i   (u_if.retire_cnt),
       .flush_valid_i  (u_if.flush_valid),
       .flush_rob_id_i (u_if.flush_rob_id),
+      .half_req_i     ('0),
       .replay_o       (u_if.replay),
       .issue_ready_o  (u_if.issue_ready),
       .rd_ptr_i       (u_if.rd_ptr),

@@ -39,7 +39,7 @@ package tb_sq_pkg;
     sq_ptr_t                        head;
     sq_cnt_t                        free;
     sq_cnt_t                        count;
-    sq_replay_t [ST_PIPES-1:0]      replay;
+    st_replay_t [ST_PIPES-1:0]      replay;
     logic [ST_PIPES-1:0]            issue_ready;
     sq_rd_t [ST_PIPES-1:0]          rd;
     sq_view_t [SQ_DEPTH-1:0]        view;
@@ -49,6 +49,7 @@ package tb_sq_pkg;
     sq_head_t                       head_view;
     logic                           committed_empty;
     logic [LD_PIPES-1:0]            l2_wait;
+    logic [LD_PIPES-1:0]            false_wait;
     fwd_result_t [LD_PIPES-1:0]     result;
   } tb_sq_sample_t;
 

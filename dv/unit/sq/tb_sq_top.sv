@@ -55,6 +55,7 @@ module tb_sq_top
       .flush_valid_i    (drive.flush_valid),
       .flush_rob_id_i   (drive.flush_rob_id),
       .replay_o         (sample.replay),
+      .half_req_i       ('0),
       .issue_ready_o    (sample.issue_ready),
       .rd_ptr_i         (rd_ptr),
       .rd_o             (sample.rd),
@@ -70,7 +71,11 @@ module tb_sq_top
       .csb_accept_i     (csb_accept),
       .head_view_o      (sample.head_view),
       .head_done_i      (drive.head_done),
-      .committed_empty_o(sample.committed_empty)
+      .committed_empty_o(sample.committed_empty),
+      .split_done_i     (1'b0),
+      .split_ppn_we_i   (1'b0),
+      .split_ppn_lo_i   ('0),
+      .split_ppn_hi_i   ('0)
   );
 
   hw_lsu_fwd u_fwd (
@@ -83,6 +88,7 @@ module tb_sq_top
       .sq_view_i   (sample.view),
       .csb_result_i(drive.csb_result),
       .l2_wait_o   (sample.l2_wait),
+      .false_wait_o(sample.false_wait),
       .result_o    (sample.result)
   );
 
