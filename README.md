@@ -193,8 +193,8 @@ Each build took about 2.5 hours on a shared machine.
 | Flops | 38,826 | 38,760 |
 | Area, with the four RAM macros | 73,801 um2 | 73,052 um2 |
 | RAM macros | 4 x fakeram7_2048x39 | 4 x fakeram7_2048x39 |
-| Worst setup slack, WC, 2,500 ps | @WMOSETUP@ | +1.7 ps |
-| Worst hold slack, BC | @WMOHOLD@ | +24.2 ps |
+| Worst setup slack, WC, 2,500 ps | -124.8 ps (32 endpoints) | +1.7 ps |
+| Worst hold slack, BC | +24.2 ps | +24.2 ps |
 
 The cells of each unit are given in the table below (RVWMO build).
 
@@ -221,8 +221,11 @@ line-wide mux, and about 14,000 of its cells are buffers on those fan-outs.
 The SQ has nine read ports over its 48 entries. None of these has been
 reduced yet.
 
-The worst setup path of RVTSO runs from `rob_head_id_i` through the
-forwarding result into the LQ squash register. With the SDC of this release
+The worst setup paths of both builds run from `rob_head_id_i` through the
+load pipe's kill compare and the forwarding result into the LQ squash
+register. In RVWMO they miss by up to 124.8 ps at 32 endpoints. The worst
+register-to-register path is the SQ head into the same register (+140.3 ps
+in RVWMO). With the SDC of this release
 every port has a minimum delay from a model of the neighbour's flop (a
 30 ps clock-to-output time at the BC corner for inputs, a 10 ps hold time
 for outputs), and hold is met at both corners. The reset release keeps the
@@ -256,9 +259,10 @@ Each entry below is one known issue, with its reason.
 4. The design has about 505,000 cells against the plan's 200,000, and the
    LQ, CSB and SQ were not reduced in this release (see Synthesis). Layout
    has not been run and `make pnr` does not exist yet.
-5. The worst setup slack of RVTSO is +1.7 ps, on the path from
-   `rob_head_id_i` into the LQ squash register, which leaves no room if the
-   ROB drives its head late.
+5. On the previous release's RTL the RVWMO build misses setup at the WC
+   corner by 124.8 ps at 32 endpoints, and RVTSO meets it by 1.7 ps, on the
+   paths from `rob_head_id_i` into the LQ squash register. The squash select
+   of this release is built differently (S3 drop) and has not been timed.
 6. Reset recovery and removal are timed only after the flow buffers the reset
    net, and no layout has been run.
 7. Some CSB hold-back rules cannot be isolated at the ports: the drain
