@@ -75,16 +75,24 @@ module tb_protocol_checker
   // Live operations behind the DTLB requests
   // ===========================================================================
   // A replay carries no queue index, so a replayed lookup is matched by its
-  // page against the entries whose first lookup missed. Such an entry stays
-  // marked until a flush kills it or its index is allocated again, which can
-  // only let a request pass, never fail one.
+  // page against the entries whose first lookup missed, and against the two
+  // pages of an access that crosses a doubleword, whose halves are looked up
+  // again at the ROB head. Such an entry stays marked until a flush kills it
+  // or its index is allocated again, which can only let a request pass, never
+  // fail one.
 
   rob_id_t                 lq_rob_id   [LQ_DEPTH];
   logic                    lq_tlb_wait [LQ_DEPTH];
   vpn_t                    lq_page     [LQ_DEPTH];
+  mem_size_e               lq_size     [LQ_DEPTH];
+  logic                    lq_split    [LQ_DEPTH];
+  vpn_t                    lq_split_page[LQ_DEPTH];
   rob_id_t                 sq_rob_id   [SQ_DEPTH];
   logic                    sq_tlb_wait [SQ_DEPTH];
   vpn_t                    sq_page     [SQ_DEPTH];
+  mem_size_e               sq_size     [SQ_DEPTH];
+  logic                    sq_split    [SQ_DEPTH];
+  vpn_t                    sq_split_page[SQ_DEPTH];
 
   logic    [TLB_PORTS-1:0] issued_q;
   logic    [TLB_PORTS-1:0] replayed_q;
@@ -98,14 +106,26 @@ module tb_protocol_checker
     return va[VA_W-1:PAGE_OFS_W];
   endfunction
 
+  function automatic bit issue_crosses(xdata_t base, logic [11:0] offset, mem_size_e size);
+    vaddr_t va;
+    va = base + {{(VA_W - 12) {offset[11]}}, offset};
+    return crosses_dword(va[2:0], size);
+  endfunction
+
   function automatic bit takes_sq(mem_op_e op);
     return op == OP_STORE || op == OP_SC || op == OP_AMO;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < LQ_DEPTH; i++) lq_tlb_wait[i] <= 1'b0;
-      for (int i = 0; i < SQ_DEPTH; i++) sq_tlb_wait[i] <= 1'b0;
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        lq_tlb_wait[i] <= 1'b0;
+        lq_split[i]    <= 1'b0;
+      end
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        sq_tlb_wait[i] <= 1'b0;
+        sq_split[i]    <= 1'b0;
+      end
       issued_q   <= '0;
       replayed_q <= '0;
     end else begin
@@ -128,10 +148,16 @@ module tb_protocol_checker
       // Flush
       if (flush_valid_i) begin
         for (int i = 0; i < LQ_DEPTH; i++) begin
-          if (tb_killed(lq_rob_id[i], flush_rob_id_i, rob_head_id_i)) lq_tlb_wait[i] <= 1'b0;
+          if (tb_killed(lq_rob_id[i], flush_rob_id_i, rob_head_id_i)) begin
+            lq_tlb_wait[i] <= 1'b0;
+            lq_split[i]    <= 1'b0;
+          end
         end
         for (int i = 0; i < SQ_DEPTH; i++) begin
-          if (tb_killed(sq_rob_id[i], flush_rob_id_i, rob_head_id_i)) sq_tlb_wait[i] <= 1'b0;
+          if (tb_killed(sq_rob_id[i], flush_rob_id_i, rob_head_id_i)) begin
+            sq_tlb_wait[i] <= 1'b0;
+            sq_split[i]    <= 1'b0;
+          end
         end
       end
 
@@ -146,12 +172,16 @@ module tb_protocol_checker
             idx              = (int'(lq_tail_o.idx) + lq_count) % LQ_DEPTH;
             lq_rob_id[idx]   <= disp_slot_i[k].rob_id;
             lq_tlb_wait[idx] <= 1'b0;
+            lq_size[idx]     <= disp_slot_i[k].size;
+            lq_split[idx]    <= 1'b0;
             lq_count++;
           end
           if (takes_sq(disp_slot_i[k].op)) begin
             idx              = (int'(sq_tail_o.idx) + sq_count) % SQ_DEPTH;
             sq_rob_id[idx]   <= disp_slot_i[k].rob_id;
             sq_tlb_wait[idx] <= 1'b0;
+            sq_size[idx]     <= disp_slot_i[k].size;
+            sq_split[idx]    <= 1'b0;
             sq_count++;
           end
         end
@@ -166,6 +196,11 @@ module tb_protocol_checker
         replayed_q[p]  <= !ld_issue_ready_o[p];
         issue_page_q[p] <= issue_page(ld_issue_i[p].base, ld_issue_i[p].offset);
         issue_idx_q[p] <= idx;
+        if (ld_issue_valid_i[p] && ld_issue_ready_o[p] &&
+            issue_crosses(ld_issue_i[p].base, ld_issue_i[p].offset, lq_size[idx])) begin
+          lq_split[idx]      <= 1'b1;
+          lq_split_page[idx] <= issue_page(ld_issue_i[p].base, ld_issue_i[p].offset);
+        end
       end
       for (int p = 0; p < ST_PIPES; p++) begin
         int unsigned idx;
@@ -176,6 +211,11 @@ module tb_protocol_checker
         replayed_q[LD_PIPES+p] <= !st_issue_ready_o[p];
         issue_page_q[LD_PIPES+p] <= issue_page(st_issue_i[p].base, st_issue_i[p].offset);
         issue_idx_q[LD_PIPES+p] <= idx;
+        if (st_issue_valid_i[p] && st_issue_ready_o[p] &&
+            issue_crosses(st_issue_i[p].base, st_issue_i[p].offset, sq_size[idx])) begin
+          sq_split[idx]      <= 1'b1;
+          sq_split_page[idx] <= issue_page(st_issue_i[p].base, st_issue_i[p].offset);
+        end
       end
     end
   end
@@ -187,10 +227,12 @@ module tb_protocol_checker
       if (q < LD_PIPES) begin
         for (int i = 0; i < LQ_DEPTH; i++) begin
           if (lq_tlb_wait[i] && lq_page[i] == dtlb_req_o[q].vpn) waiting = 1'b1;
+          if (lq_split[i] && (dtlb_req_o[q].vpn - lq_split_page[i]) <= vpn_t'(1)) waiting = 1'b1;
         end
       end else begin
         for (int i = 0; i < SQ_DEPTH; i++) begin
           if (sq_tlb_wait[i] && sq_page[i] == dtlb_req_o[q].vpn) waiting = 1'b1;
+          if (sq_split[i] && (dtlb_req_o[q].vpn - sq_split_page[i]) <= vpn_t'(1)) waiting = 1'b1;
         end
       end
       live_request[q] = (dtlb_req_o[q].store == (q >= LD_PIPES)) &&
