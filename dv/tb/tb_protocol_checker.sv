@@ -100,16 +100,21 @@ module tb_protocol_checker
   int unsigned             issue_idx_q [TLB_PORTS];
   logic    [TLB_PORTS-1:0] live_request;
 
+  function automatic vaddr_t issue_va(xdata_t base, logic [11:0] offset);
+    return base + {{(VA_W - 12) {offset[11]}}, offset};
+  endfunction
+
   function automatic vpn_t issue_page(xdata_t base, logic [11:0] offset);
     vaddr_t va;
-    va = base + {{(VA_W - 12) {offset[11]}}, offset};
+    va = issue_va(base, offset);
     return va[VA_W-1:PAGE_OFS_W];
   endfunction
 
+  // Counted with the testbench's own size helper, not the design package's
   function automatic bit issue_crosses(xdata_t base, logic [11:0] offset, mem_size_e size);
     vaddr_t va;
-    va = base + {{(VA_W - 12) {offset[11]}}, offset};
-    return crosses_dword(va[2:0], size);
+    va = issue_va(base, offset);
+    return int'(va[2:0]) + tb_bytes(size) > 8;
   endfunction
 
   function automatic bit takes_sq(mem_op_e op);
