@@ -102,7 +102,8 @@ Module                Directory     Job
 ``hw_lsu_csb_search`` ``rtl/csb``   two-stage CSB search of one load pipe
 ``hw_lsu_ld_pipe``    ``rtl/pipe``  one load pipe, L0 to L4
 ``hw_lsu_st_pipe``    ``rtl/pipe``  one store address pipe, S0 to S3
-``hw_lsu_flush_kill`` ``rtl/pipe``  flush kill of every stage of one pipe
+``hw_lsu_flush_kill`` ``rtl/pipe``  flush kill of pipe stages and held
+                                    candidates
 ``hw_lsu_dtlb_port``  ``rtl/pipe``  DTLB request and response of one pipe
 ``hw_lsu_order``      ``rtl/order`` fences, atomics, split accesses,
                                     reservation and fault reports at the
@@ -189,7 +190,9 @@ killed in L2 or L3.
 
 An issue or replay is selected from state of the previous cycle, so L0 kills
 the operation on a flush of the previous cycle as well as of the current one.
-Each later stage kills on a flush of its own cycle.
+Each later stage kills on a flush of its own cycle. The L2 pass is shown to
+the forwarding unit, the CSB search and the LQ without that stage's kill,
+because every one of them drops a killed load in a later stage.
 
 The outcome of L3 is chosen in the priority order below.
 
@@ -606,8 +609,9 @@ as older. An entry in L4 records its forward only at the end of the stage,
 so the forward of its pass is used for this test when the pass is done. The
 loads in L2 of both load pipes are compared as well, because
 they sampled the SQ before the store's address was visible and are not yet
-recorded. Entries that retire or are killed in the same cycle are not
-candidates.
+recorded. Entries that retire in the same cycle are not candidates. S2 does
+not look at the flush, so that the ROB ports stay off the 64-entry pick, and a
+candidate that a flush kills is dropped in S3 (Section 7.2).
 
 Only a load that may have taken data can violate. An LR or a split load runs
 only at the ROB head, after every older store has committed, so neither is a
@@ -661,7 +665,10 @@ starts from registered values and runs beside the L1D response path.
 An L3 pass takes no data when it parks for a replay or for the ROB head,
 including a request that the L1D refuses and a hit or miss dropped by an
 invalidation. A candidate whose ROB id is killed by the flush of the S3 cycle
-is dropped as well. The oldest remaining candidate is shown as the replay
+or of the S2 cycle is dropped as well. Dropping a killed S2 winner late loses
+no violator, because the loads that a flush kills are younger than every load
+it spares, so the S2 pick chooses a killed entry only when every matching
+entry is killed. The oldest remaining candidate is shown as the replay
 request in S3, two cycles after the store address is written, so a parking
 load that was the oldest match no longer hides the next-oldest violator.
 When both store pipes match the chosen load, the younger store trains the
@@ -830,7 +837,8 @@ write is accepted.
 
 An invalidation or eviction is compared with the line of every valid LQ entry
 whose search has finished, except the entry of the load at the ROB head and
-entries that retire or are killed in that cycle. A matching load that has not
+entries that retire in that cycle. An entry killed in that cycle may set its
+flags, which its allocation clears. A matching load that has not
 written back (it waits for miss data or is still in a pipe) sets its drop
 flag, so its miss data is dropped and it is replayed. Loads in L2 and L3 are
 also checked by their pipe (Section 3.2). The head load is exempt and uses its

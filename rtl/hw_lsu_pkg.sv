@@ -404,7 +404,7 @@ package hw_lsu_pkg;
 
   // Load pipe L2: translated address written to the LQ entry at the end of the stage
   typedef struct packed {
-    logic       valid;      // a live load in L2
+    logic       valid;      // a load in L2; a flush in this cycle kills it in L3, not here
     lq_ptr_t    lq_ptr;
     logic       translated; // DTLB hit without fault, search stage 2 ran
     ppn_t       ppn;

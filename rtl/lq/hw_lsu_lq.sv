@@ -363,7 +363,7 @@ module hw_lsu_lq
       .split_i       (split_q),
       .done_i        (done_q | done_now),
       .mark_i        (mark_q),
-      .leave_i       (kill | retire),
+      .retire_i      (retire),
       .rob_head_i    (rob_head),
       .dw_i          (entry_dw),
       .mask_i        (mask_q),

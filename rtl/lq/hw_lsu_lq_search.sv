@@ -21,7 +21,7 @@ module hw_lsu_lq_search
     input logic       [LQ_DEPTH-1:0]             split_i,
     input logic       [LQ_DEPTH-1:0]             done_i,
     input logic       [LQ_DEPTH-1:0]             mark_i,
-    input logic       [LQ_DEPTH-1:0]             leave_i,
+    input logic       [LQ_DEPTH-1:0]             retire_i,
     input logic       [LQ_DEPTH-1:0]             rob_head_i,
     input dw_addr_t   [LQ_DEPTH-1:0]             dw_i,
     input byte_mask_t [LQ_DEPTH-1:0]             mask_i,
@@ -153,7 +153,7 @@ module hw_lsu_lq_search
     always_comb begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
         entry_hit[i] = st_search_i[q].valid && valid_i[i] && searched_i[i] && load_i[i]
-                    && !split_i[i] && !park_i[i] && !leave_i[i]
+                    && !split_i[i] && !park_i[i] && !retire_i[i]
                     && (age_i[i] >= first_age[q])
                     && (dw_i[i] == st_search_i[q].dw_addr)
                     && overlap(mask_i[i], st_search_i[q].mask) &&
@@ -188,7 +188,7 @@ module hw_lsu_lq_search
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
       inval_hit_o[i] = inv_valid_i && valid_i[i] && searched_i[i] && !rob_head_i[i]
-                    && !leave_i[i]
+                    && !retire_i[i]
                     && (dw_i[i][DW_ADDR_W-1:LINE_OFS_W-DWORD_OFS_W] == inv_line_i);
     end
   end
@@ -250,7 +250,7 @@ module hw_lsu_lq_search
       for (int p = 0; p < LD_PIPES; p++) begin
         inval_squash |= exec_hit[p];
       end
-      inval_squash &= ~leave_i;
+      inval_squash &= ~retire_i;
     end
 
     `HW_ASSERT_NEVER(a_late_dead, late_i && !valid_i[late_idx_i])
@@ -426,6 +426,7 @@ module hw_lsu_lq_search
   // parks or waits for the ROB head took no data and searches again or runs at
   // the head. A candidate that a flush kills in this cycle needs no request.
   logic    [CANDS-1:0] cand_valid;
+  rob_id_t [CANDS-1:0] cand_rob_id;
   logic    [CANDS-1:0] took_data;
   logic    [CANDS-1:0] pass_fwd;
   sq_ptr_t [CANDS-1:0] pass_fwd_ptr;
@@ -475,11 +476,29 @@ module hw_lsu_lq_search
     end
   end
 
+  // S2 takes no flush, so that the ROB ports stay off the pick. The loads that
+  // a flush kills are the youngest, so a killed S2 winner had no live candidate
+  // older than it; S3 drops it on the flush of this cycle or of the one before.
+  logic [CANDS-1:0] killed;
+
+  hw_lsu_flush_kill #(
+      .Stages  (CANDS),
+      .KillPrev({CANDS{1'b1}})
+  ) u_flush_kill (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rob_head_id_i (rob_head_id_i),
+      .flush_valid_i (flush_valid_i),
+      .flush_rob_id_i(flush_rob_id_i),
+      .rob_id_i      (cand_rob_id),
+      .kill_o        (killed)
+  );
+
   always_comb begin
     for (int c = 0; c < CANDS; c++) begin
-      cand_valid[c] = cand_q[c].valid;
-      keep[c] = cand_valid[c] && took_data[c] && violates[c] &&
-          !(flush_valid_i && rob_killed(cand_q[c].rob_id, flush_rob_id_i, rob_head_id_i));
+      cand_valid[c]  = cand_q[c].valid;
+      cand_rob_id[c] = cand_q[c].rob_id;
+      keep[c] = cand_valid[c] && took_data[c] && violates[c] && !killed[c];
     end
     for (int c = 0; c < CANDS; c++) begin
       win[c] = keep[c];

@@ -1,5 +1,5 @@
 // =============================================================================
-// hw_lsu_flush_kill.sv : Flush kill for the stages of one pipe
+// hw_lsu_flush_kill.sv : Flush kill of pipe stages and held candidates
 // =============================================================================
 
 `include "hw_assert.svh"
@@ -7,7 +7,10 @@
 module hw_lsu_flush_kill
   import hw_lsu_pkg::*;
 #(
-    parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2,
+    // Stages that also apply the flush of the cycle before: the select stage,
+    // which picked from state of that cycle, and any stage fed without a kill
+    parameter logic [Stages-1:0] KillPrev = Stages'(1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -47,17 +50,17 @@ module hw_lsu_flush_kill
   // Kill compare
   // ===========================================================================
 
-  logic kill_prev;
+  logic [Stages-1:0] kill_prev;
 
-  // The select stage picks its operation from state of the cycle before, so it also applies the
-  // flush of that cycle. Killed ROB ids are not reused before dispatch resumes.
-  assign kill_prev = prev_flush_q && rob_killed(rob_id_i[0], prev_flush_id_q, prev_head_id_q);
-
+  // Killed ROB ids are not reused before dispatch resumes, so the compare with
+  // the flush of the cycle before still names the same operations.
   always_comb begin
     for (int s = 0; s < Stages; s++) begin
-      kill_o[s] = flush_valid_i && rob_killed(rob_id_i[s], flush_rob_id_i, rob_head_id_i);
+      kill_prev[s] = KillPrev[s] && prev_flush_q
+                  && rob_killed(rob_id_i[s], prev_flush_id_q, prev_head_id_q);
+      kill_o[s] = (flush_valid_i && rob_killed(rob_id_i[s], flush_rob_id_i, rob_head_id_i))
+               || kill_prev[s];
     end
-    kill_o[0] = kill_o[0] || kill_prev;
   end
 
   // ===========================================================================
@@ -77,6 +80,6 @@ module hw_lsu_flush_kill
   `HW_ASSERT(a_head_before_flush, prev_flush_q |-> head_advance <= flush_distance)
   `HW_ASSERT_KNOWN(a_flush_known, flush_valid_i)
 
-  `HW_COVER(c_kill_prev_only, kill_prev && !flush_valid_i)
+  `HW_COVER(c_kill_prev_only, (kill_prev != '0) && !flush_valid_i)
 
 endmodule

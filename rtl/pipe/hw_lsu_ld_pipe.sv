@@ -397,7 +397,9 @@ module hw_lsu_ld_pipe
   assign wake_valid_o = l2_wake_q;
   assign wake_pdst_o  = l2_q.pdst;
 
-  assign l2_o.valid      = l2_valid_q && !l2_flush && !l2_q.half;
+  // Left ungated by the flush of this cycle to keep the ROB ports off the LQ
+  // pick; every consumer of the L2 pass discards a killed load in a later stage
+  assign l2_o.valid      = l2_valid_q && !l2_q.half;
   assign l2_o.lq_ptr     = l2_q.lq_ptr;
   assign l2_o.translated = l2_q.translated;
   assign l2_o.ppn        = l2_q.page[PPN_W-1:0];

@@ -260,10 +260,9 @@ module hw_lsu_st_pipe
     end
   end
 
-  always_comb begin
-    search_o       = s2_q;
-    search_o.valid = s2_q.valid && !s2_flush;
-  end
+  // Left ungated by the flush of this cycle: every load that a killed store
+  // finds is younger and killed too, and the LQ drops it in S3
+  assign search_o = s2_q;
 
   assign pf_valid_o = pf_valid_q;
   assign pf_line_o  = pf_line_q;
@@ -277,7 +276,7 @@ module hw_lsu_st_pipe
       s3_q      <= '0;
       s3_half_q <= '0;
     end else begin
-      s3_q.valid      <= search_o.valid && !s2_half_q.valid;
+      s3_q.valid      <= s2_q.valid && !s2_flush && !s2_half_q.valid;
       s3_q.sq_ptr     <= s2_q.sq_ptr;
       s3_half_q       <= s2_half_q;
       s3_half_q.valid <= s2_half_q.valid && !s2_flush;
