@@ -18,7 +18,10 @@ rtl/ram/hw_ram_1rw.sv
 rtl/sq/hw_lsu_fwd.sv
 rtl/sq/hw_lsu_fwd_pipe.sv
 rtl/sq/hw_lsu_sq.sv
+rtl/sq/hw_lsu_sq_drain.sv
+rtl/sq/hw_lsu_sq_entry.sv
 rtl/sq/hw_lsu_sq_pick.sv
+rtl/sq/hw_lsu_sq_split.sv
 rtl/ssp/hw_lsu_ssp.sv
 rtl/top/hw_lsu_csr.sv
 rtl/top/hw_lsu_dispatch.sv
