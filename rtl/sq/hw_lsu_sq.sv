@@ -58,43 +58,44 @@ module hw_lsu_sq
 );
 
   // ===========================================================================
-  // Entry types
+  // Read port fields
   // ===========================================================================
 
-  // Everything a read port can return, and the entry's own index
+  typedef struct packed {
+    mem_op_e   op;
+    logic      split;
+    mem_size_e size;
+    page_ofs_t offset;
+    ppn_t      ppn;
+    xdata_t    data;
+  } head_read_t;
+
+  typedef struct packed {
+    mem_op_e                 op;
+    logic                    split;
+    ppn_t                    ppn;
+    logic [DW_IN_PAGE_W-1:0] dw_idx;
+    byte_mask_t              mask;
+    xdata_t                  data;
+  } next_read_t;
+
   typedef struct packed {
     logic       valid;
-    logic       committed;
+    logic       head_done;
+    mem_op_e    op;
+    rob_id_t    rob_id;
     logic       addr_valid;
     logic       data_valid;
-    logic       tlb_wait;
     logic       exc;
+    exc_cause_e cause;
     logic       split;
-    logic       head_done;
-    logic       wrap;
-    mem_op_e    op;
-    mem_size_e  size;
-    rob_id_t    rob_id;
-    lq_ptr_t    lq_tail;
-    ssit_idx_t  ssit_idx;
     vpn_t       page;
     page_ofs_t  offset;
-    exc_cause_e cause;
+    mem_size_e  size;
     xdata_t     data;
-    sq_view_t   view;
-    sq_idx_t    idx;
-  } sq_entry_t;
+  } commit_read_t;
 
   localparam int unsigned CmtCntW = SQ_IDX_W + 1;
-
-  // Read ports
-  localparam int unsigned ReadHead = 0;
-  localparam int unsigned ReadNext = 1;
-  localparam int unsigned ReadReplay = 2;
-  localparam int unsigned ReadPipe = ReadReplay + ST_PIPES;
-  localparam int unsigned ReadCmpl = ReadPipe + ST_PIPES;
-  localparam int unsigned ReadCommit = ReadCmpl + CMPL_PORTS;
-  localparam int unsigned ReadPorts = ReadCommit + 1;
 
   typedef logic [SQ_DEPTH-1:0] entry_vec_t;
 
@@ -107,43 +108,64 @@ module hw_lsu_sq
   // Pointers and shared state
   // ===========================================================================
 
-  sq_ptr_t                                  head_q;
-  sq_ptr_t                                  cmt_q;
-  sq_ptr_t                                  tail_q;
-  sq_ptr_t                                  tail_d;
-  entry_vec_t                               head_sel;
-  entry_vec_t                               next_sel;
-  entry_vec_t                               cmt_sel;
-  logic       [ SQ_DEPTH-1:0]               kill_q;
-  logic                                     walk_q;
+  sq_ptr_t                                     head_q;
+  sq_ptr_t                                     cmt_q;
+  sq_ptr_t                                     tail_q;
+  sq_ptr_t                                     tail_d;
+  entry_vec_t                                  head_sel;
+  entry_vec_t                                  next_sel;
+  entry_vec_t                                  cmt_sel;
+  logic         [  SQ_DEPTH-1:0]               kill_q;
+  logic                                        walk_q;
 
-  sq_entry_t  [ SQ_DEPTH-1:0]               entry;
-  logic       [ SQ_DEPTH-1:0]               valid_vec;
-  logic       [ SQ_DEPTH-1:0]               resolved_vec;
-  logic       [ SQ_DEPTH-1:0]               kill;
-  logic       [ SQ_DEPTH-1:0]               leave;
-  logic       [ SQ_DEPTH-1:0]               commit_we;
-  logic       [ SQ_DEPTH-1:0]               replay_req;
-  logic       [ SQ_DEPTH-1:0]               replay_grant;
-  logic       [ SQ_DEPTH-1:0]               cmpl_req;
-  logic       [ SQ_DEPTH-1:0]               cmpl_grant;
+  logic         [  SQ_DEPTH-1:0]               valid_vec;
+  logic         [  SQ_DEPTH-1:0]               resolved_vec;
+  logic         [  SQ_DEPTH-1:0]               blocking_vec;
+  logic         [  SQ_DEPTH-1:0]               from_head;
+  logic         [  SQ_DEPTH-1:0]               wrap_vec;
+  logic         [  SQ_DEPTH-1:0]               kill;
+  logic         [  SQ_DEPTH-1:0]               leave;
+  logic         [  SQ_DEPTH-1:0]               commit_we;
+  logic         [  SQ_DEPTH-1:0]               replay_req;
+  logic         [  SQ_DEPTH-1:0]               replay_grant;
+  logic         [  SQ_DEPTH-1:0]               cmpl_req;
+  logic         [  SQ_DEPTH-1:0]               cmpl_grant;
 
-  logic       [          1:0]               replay_pick_valid;
-  logic       [          1:0][SQ_DEPTH-1:0] replay_pick;
-  logic       [          1:0]               cmpl_pick_valid;
-  logic       [          1:0][SQ_DEPTH-1:0] cmpl_pick;
-  entry_vec_t [ReadPorts-1:0]               read_sel;
-  sq_entry_t  [ReadPorts-1:0]               read;
+  logic         [           1:0]               replay_pick_valid;
+  logic         [           1:0][SQ_DEPTH-1:0] replay_pick;
+  logic         [           1:0]               cmpl_pick_valid;
+  logic         [           1:0][SQ_DEPTH-1:0] cmpl_pick;
 
-  logic       [  CmtCntW-1:0]               committed_cnt;
-  logic       [  CmtCntW-1:0]               uncommitted_cnt;
-  logic       [          2:0]               alloc_cnt;
+  head_read_t   [  SQ_DEPTH-1:0]               head_src;
+  next_read_t   [  SQ_DEPTH-1:0]               next_src;
+  sq_ptr_t      [  SQ_DEPTH-1:0]               ptr_src;
+  sq_rd_t       [  SQ_DEPTH-1:0]               rd_src;
+  rob_id_t      [  SQ_DEPTH-1:0]               rob_src;
+  commit_read_t [  SQ_DEPTH-1:0]               commit_src;
+  head_read_t                                  head_read;
+  next_read_t                                  next_read;
+  sq_ptr_t      [  ST_PIPES-1:0]               replay_ptr;
+  rob_id_t      [CMPL_PORTS-1:0]               cmpl_rob_id;
+  commit_read_t                                commit_read;
+
+  logic         [   CmtCntW-1:0]               committed_cnt;
+  logic         [   CmtCntW-1:0]               uncommitted_cnt;
+  logic         [           2:0]               alloc_cnt;
 
   assign uncommitted_cnt = sq_age(tail_q, cmt_q);
 
   // ===========================================================================
   // Entries
   // ===========================================================================
+
+  // A store waits on its predecessor while that store is live and not set-resolved
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      from_head[i] = SQ_IDX_W'(i) >= head_q.idx;
+    end
+  end
+
+  assign blocking_vec = valid_vec & ~resolved_vec;
 
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_entry
     hw_lsu_sq_entry #(
@@ -163,8 +185,8 @@ module hw_lsu_sq
         .flush_rob_id_i(flush_rob_id_i),
         .kill_o        (kill[i]),
         .sq_head_i     (head_q),
-        .valid_vec_i   (valid_vec),
-        .resolved_vec_i(resolved_vec),
+        .from_head_i   (from_head[i]),
+        .blocking_i    (blocking_vec),
         .replay_grant_i(replay_grant[i]),
         .cmpl_grant_i  (cmpl_grant[i]),
         .head_done_i   (head_done_i && cmt_sel[i]),
@@ -173,62 +195,126 @@ module hw_lsu_sq
         .leave_i       (leave[i]),
         .replay_req_o  (replay_req[i]),
         .cmpl_req_o    (cmpl_req[i]),
-        .valid_o       (entry[i].valid),
-        .committed_o   (entry[i].committed),
-        .addr_valid_o  (entry[i].addr_valid),
-        .data_valid_o  (entry[i].data_valid),
-        .tlb_wait_o    (entry[i].tlb_wait),
-        .exc_o         (entry[i].exc),
-        .split_o       (entry[i].split),
-        .head_done_o   (entry[i].head_done),
+        .valid_o       (valid_vec[i]),
+        .addr_valid_o  (commit_src[i].addr_valid),
+        .data_valid_o  (commit_src[i].data_valid),
+        .tlb_wait_o    (rd_src[i].tlb_wait),
+        .exc_o         (commit_src[i].exc),
+        .split_o       (commit_src[i].split),
+        .head_done_o   (commit_src[i].head_done),
         .set_resolved_o(resolved_vec[i]),
-        .wrap_o        (entry[i].wrap),
-        .op_o          (entry[i].op),
-        .size_o        (entry[i].size),
-        .rob_id_o      (entry[i].rob_id),
-        .lq_tail_o     (entry[i].lq_tail),
-        .ssit_idx_o    (entry[i].ssit_idx),
-        .page_o        (entry[i].page),
-        .offset_o      (entry[i].offset),
-        .cause_o       (entry[i].cause),
-        .data_o        (entry[i].data),
+        .wrap_o        (wrap_vec[i]),
+        .op_o          (rd_src[i].op),
+        .size_o        (rd_src[i].size),
+        .rob_id_o      (rob_src[i]),
+        .lq_tail_o     (rd_src[i].lq_tail),
+        .ssit_idx_o    (rd_src[i].ssit_idx),
+        .page_o        (rd_src[i].page),
+        .offset_o      (rd_src[i].offset),
+        .cause_o       (commit_src[i].cause),
+        .data_o        (head_src[i].data),
         .view_o        (view_o[i])
     );
 
-    assign entry[i].view = view_o[i];
-    assign entry[i].idx  = SQ_IDX_W'(i);
-    assign valid_vec[i]  = entry[i].valid;
+    assign rd_src[i].rob_id     = rob_src[i];
+    assign ptr_src[i]           = '{wrap: wrap_vec[i], idx: SQ_IDX_W'(i)};
+
+    assign head_src[i].op       = rd_src[i].op;
+    assign head_src[i].split    = commit_src[i].split;
+    assign head_src[i].size     = rd_src[i].size;
+    assign head_src[i].offset   = rd_src[i].offset;
+    assign head_src[i].ppn      = view_o[i].ppn;
+
+    assign next_src[i].op       = rd_src[i].op;
+    assign next_src[i].split    = view_o[i].split;
+    assign next_src[i].ppn      = view_o[i].ppn;
+    assign next_src[i].dw_idx   = view_o[i].dw_idx;
+    assign next_src[i].mask     = view_o[i].mask;
+    assign next_src[i].data     = view_o[i].data;
+
+    assign commit_src[i].valid  = valid_vec[i];
+    assign commit_src[i].op     = rd_src[i].op;
+    assign commit_src[i].rob_id = rob_src[i];
+    assign commit_src[i].page   = rd_src[i].page;
+    assign commit_src[i].offset = rd_src[i].offset;
+    assign commit_src[i].size   = rd_src[i].size;
+    assign commit_src[i].data   = head_src[i].data;
   end
 
   // ===========================================================================
   // Read ports
   // ===========================================================================
 
-  always_comb begin
-    read_sel[ReadHead] = head_sel;
-    read_sel[ReadNext] = next_sel;
-    for (int p = 0; p < ST_PIPES; p++) begin
-      read_sel[ReadReplay+p] = replay_pick[p];
-      read_sel[ReadPipe+p]   = decode(rd_ptr_i[p].idx);
-    end
-    for (int k = 0; k < CMPL_PORTS; k++) begin
-      read_sel[ReadCmpl+k] = cmpl_pick[k];
-    end
-    read_sel[ReadCommit] = cmt_sel;
-  end
+  // Each port reads only the fields that its user takes
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  ($bits(head_read_t))
+  ) u_head_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (head_src),
+      .select_i(head_sel),
+      .data_o  (head_read)
+  );
 
-  for (genvar r = 0; r < ReadPorts; r++) begin : g_read
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  ($bits(next_read_t))
+  ) u_next_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (next_src),
+      .select_i(next_sel),
+      .data_o  (next_read)
+  );
+
+  for (genvar p = 0; p < ST_PIPES; p++) begin : g_pipe_read
     hw_onehot_mux #(
         .Entries(SQ_DEPTH),
-        .Width  ($bits(sq_entry_t))
-    ) u_mux (
+        .Width  ($bits(sq_ptr_t))
+    ) u_replay_mux (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .data_i  (entry),
-        .select_i(read_sel[r]),
-        .data_o  (read[r])
+        .data_i  (ptr_src),
+        .select_i(replay_pick[p]),
+        .data_o  (replay_ptr[p])
+    );
+
+    hw_onehot_mux #(
+        .Entries(SQ_DEPTH),
+        .Width  ($bits(sq_rd_t))
+    ) u_rd_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .data_i  (rd_src),
+        .select_i(decode(rd_ptr_i[p].idx)),
+        .data_o  (rd_o[p])
     );
   end
+
+  for (genvar k = 0; k < CMPL_PORTS; k++) begin : g_cmpl_read
+    hw_onehot_mux #(
+        .Entries(SQ_DEPTH),
+        .Width  ($bits(rob_id_t))
+    ) u_cmpl_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .data_i  (rob_src),
+        .select_i(cmpl_pick[k]),
+        .data_o  (cmpl_rob_id[k])
+    );
+  end
+
+  hw_onehot_mux #(
+      .Entries(SQ_DEPTH),
+      .Width  ($bits(commit_read_t))
+  ) u_commit_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (commit_src),
+      .select_i(cmt_sel),
+      .data_o  (commit_read)
+  );
 
   // ===========================================================================
   // Allocation, flush and walk-back
@@ -298,21 +384,18 @@ module hw_lsu_sq
       .head_sel_o      (head_sel),
       .next_sel_o      (next_sel),
       .leave_o         (leave),
-      .head_op_i       (read[ReadHead].op),
-      .head_split_i    (read[ReadHead].split),
-      .head_size_i     (read[ReadHead].size),
-      .head_byte_ofs_i (read[ReadHead].offset[DWORD_OFS_W-1:0]),
-      .head_ppn_i      (read[ReadHead].view.ppn),
-      .head_dw_idx_i   (read[ReadHead].view.dw_idx),
-      .head_mask_i     (read[ReadHead].view.mask),
-      .head_data_i     (read[ReadHead].data),
-      .head_view_data_i(read[ReadHead].view.data),
-      .next_op_i       (read[ReadNext].op),
-      .next_split_i    (read[ReadNext].split),
-      .next_ppn_i      (read[ReadNext].view.ppn),
-      .next_dw_idx_i   (read[ReadNext].view.dw_idx),
-      .next_mask_i     (read[ReadNext].view.mask),
-      .next_view_data_i(read[ReadNext].view.data),
+      .head_op_i       (head_read.op),
+      .head_split_i    (head_read.split),
+      .head_size_i     (head_read.size),
+      .head_offset_i   (head_read.offset),
+      .head_ppn_i      (head_read.ppn),
+      .head_data_i     (head_read.data),
+      .next_op_i       (next_read.op),
+      .next_split_i    (next_read.split),
+      .next_ppn_i      (next_read.ppn),
+      .next_dw_idx_i   (next_read.dw_idx),
+      .next_mask_i     (next_read.mask),
+      .next_view_data_i(next_read.data),
       .csb_insert_o    (csb_insert_o),
       .csb_accept_i    (csb_accept_i),
       .split_ppn_we_i  (split_ppn_we_i),
@@ -352,10 +435,9 @@ module hw_lsu_sq
 
   always_comb begin
     for (int p = 0; p < ST_PIPES; p++) begin
-      replay_d[p]             = '0;
-      replay_d[p].valid       = replay_pick_valid[p] && !(|(replay_pick[p] & kill));
-      replay_d[p].sq_ptr.idx  = read[ReadReplay+p].idx;
-      replay_d[p].sq_ptr.wrap = read[ReadReplay+p].wrap;
+      replay_d[p]        = '0;
+      replay_d[p].valid  = replay_pick_valid[p] && !(|(replay_pick[p] & kill));
+      replay_d[p].sq_ptr = replay_ptr[p];
     end
     if (half_req_i.valid) begin
       replay_d[1] = replay_d[0];
@@ -373,20 +455,6 @@ module hw_lsu_sq
       for (int p = 0; p < ST_PIPES; p++) begin
         issue_ready_o[p] <= !replay_d[p].valid;
       end
-    end
-  end
-
-  // S0 read
-  always_comb begin
-    for (int p = 0; p < ST_PIPES; p++) begin
-      rd_o[p].op       = read[ReadPipe+p].op;
-      rd_o[p].size     = read[ReadPipe+p].size;
-      rd_o[p].rob_id   = read[ReadPipe+p].rob_id;
-      rd_o[p].lq_tail  = read[ReadPipe+p].lq_tail;
-      rd_o[p].ssit_idx = read[ReadPipe+p].ssit_idx;
-      rd_o[p].tlb_wait = read[ReadPipe+p].tlb_wait;
-      rd_o[p].page     = read[ReadPipe+p].page;
-      rd_o[p].offset   = read[ReadPipe+p].offset;
     end
   end
 
@@ -414,7 +482,7 @@ module hw_lsu_sq
     end else begin
       for (int k = 0; k < CMPL_PORTS; k++) begin
         cmpl_valid_o[k]  <= cmpl_pick_valid[k] && !(|(cmpl_pick[k] & kill));
-        cmpl_rob_id_o[k] <= read[ReadCmpl+k].rob_id;
+        cmpl_rob_id_o[k] <= cmpl_rob_id[k];
       end
     end
   end
@@ -425,20 +493,19 @@ module hw_lsu_sq
 
   always_comb begin
     head_view_o.sq_ptr = cmt_q;
-    head_view_o.op = read[ReadCommit].op;
-    head_view_o.rob_id = read[ReadCommit].rob_id;
-    head_view_o.addr_valid = read[ReadCommit].addr_valid;
-    head_view_o.data_valid = read[ReadCommit].data_valid;
-    head_view_o.exc = read[ReadCommit].exc;
-    head_view_o.cause = read[ReadCommit].cause;
-    head_view_o.split = read[ReadCommit].split;
-    head_view_o.page = read[ReadCommit].page;
-    head_view_o.offset = read[ReadCommit].offset;
-    head_view_o.size = read[ReadCommit].size;
-    head_view_o.data = read[ReadCommit].data;
+    head_view_o.op = commit_read.op;
+    head_view_o.rob_id = commit_read.rob_id;
+    head_view_o.addr_valid = commit_read.addr_valid;
+    head_view_o.data_valid = commit_read.data_valid;
+    head_view_o.exc = commit_read.exc;
+    head_view_o.cause = commit_read.cause;
+    head_view_o.split = commit_read.split;
+    head_view_o.page = commit_read.page;
+    head_view_o.offset = commit_read.offset;
+    head_view_o.size = commit_read.size;
+    head_view_o.data = commit_read.data;
 
-    head_view_o.valid = (uncommitted_cnt != '0) && read[ReadCommit].valid
-        && !read[ReadCommit].head_done;
+    head_view_o.valid = (uncommitted_cnt != '0) && commit_read.valid && !commit_read.head_done;
   end
 
   // ===========================================================================
@@ -464,8 +531,8 @@ module hw_lsu_sq
 
   for (genvar p = 0; p < ST_PIPES; p++) begin : g_pipe_check
     `HW_ASSERT(a_data_wrap,
-               data_valid_i[p] |-> (data_i[p].sq_ptr.wrap == entry[data_i[p].sq_ptr.idx].wrap))
-    `HW_ASSERT(a_s1_wrap, s1_i[p].valid |-> (s1_i[p].sq_ptr.wrap == entry[s1_i[p].sq_ptr.idx].wrap))
+               data_valid_i[p] |-> (data_i[p].sq_ptr.wrap == wrap_vec[data_i[p].sq_ptr.idx]))
+    `HW_ASSERT(a_s1_wrap, s1_i[p].valid |-> (s1_i[p].sq_ptr.wrap == wrap_vec[s1_i[p].sq_ptr.idx]))
     `HW_ASSERT_NEVER(a_replay_with_issue, replay_o[p].valid && issue_ready_o[p])
     `HW_ASSERT_KNOWN(a_replay_known, replay_o[p].valid)
     `HW_ASSERT_KNOWN(a_cmpl_known, cmpl_valid_o[p])

@@ -24,15 +24,12 @@ module hw_lsu_sq_drain
     output logic    [SQ_DEPTH-1:0] leave_o,
 
     // Entry at the head
-    input mem_op_e                       head_op_i,
-    input logic                          head_split_i,
-    input mem_size_e                     head_size_i,
-    input logic       [ DWORD_OFS_W-1:0] head_byte_ofs_i,
-    input ppn_t                          head_ppn_i,
-    input logic       [DW_IN_PAGE_W-1:0] head_dw_idx_i,
-    input byte_mask_t                    head_mask_i,
-    input xdata_t                        head_data_i,
-    input xdata_t                        head_view_data_i,
+    input mem_op_e   head_op_i,
+    input logic      head_split_i,
+    input mem_size_e head_size_i,
+    input page_ofs_t head_offset_i,
+    input ppn_t      head_ppn_i,
+    input xdata_t    head_data_i,
 
     // Entry after the head
     input mem_op_e                       next_op_i,
@@ -66,22 +63,26 @@ module hw_lsu_sq_drain
     rotate = (vec << step) | (vec >> (SQ_DEPTH - step));
   endfunction
 
-  sq_ptr_t                   head_q;
-  sq_ptr_t                   head_d;
-  sq_ptr_t                   cmt_q;
-  sq_ptr_t                   cmt_d;
-  entry_vec_t                head_sel_q;
-  entry_vec_t                head_sel_d;
-  entry_vec_t                next_sel;
-  entry_vec_t                cmt_sel_q;
-  entry_vec_t                cmt_sel_d;
-  logic        [CmtCntW-1:0] committed_cnt;
-  logic        [        1:0] leave_cnt;
-  logic                      drain_atomic;
-  logic                      drain_split;
-  csb_insert_t               split_lo;
-  csb_insert_t               split_hi;
-  logic                      split_lo_done;
+  sq_ptr_t                        head_q;
+  sq_ptr_t                        head_d;
+  sq_ptr_t                        cmt_q;
+  sq_ptr_t                        cmt_d;
+  entry_vec_t                     head_sel_q;
+  entry_vec_t                     head_sel_d;
+  entry_vec_t                     next_sel;
+  entry_vec_t                     cmt_sel_q;
+  entry_vec_t                     cmt_sel_d;
+  logic        [     CmtCntW-1:0] committed_cnt;
+  logic        [             1:0] leave_cnt;
+  logic                           drain_atomic;
+  logic                           drain_split;
+  csb_insert_t                    split_lo;
+  csb_insert_t                    split_hi;
+  logic                           split_lo_done;
+  logic        [ DWORD_OFS_W-1:0] head_byte_ofs;
+  logic        [DW_IN_PAGE_W-1:0] head_dw_idx;
+  byte_mask_t                     head_mask;
+  xdata_t                         head_view_data;
 
   assign committed_cnt = sq_age(cmt_q, head_q);
   assign next_sel      = rotate(head_sel_q, 1);
@@ -103,25 +104,32 @@ module hw_lsu_sq_drain
     end
   end
 
-  assign cmt_d = sq_ptr_add(cmt_q, int'(retire_cnt_i));
+  assign cmt_d          = sq_ptr_add(cmt_q, int'(retire_cnt_i));
 
   // ===========================================================================
   // Drain
   // ===========================================================================
 
+  // The head port reads the data as written, so it is placed here once rather than in
+  // every entry
+  assign head_byte_ofs  = head_offset_i[DWORD_OFS_W-1:0];
+  assign head_dw_idx    = head_offset_i[PAGE_OFS_W-1:DWORD_OFS_W];
+  assign head_mask      = dword_mask(head_byte_ofs, head_size_i);
+  assign head_view_data = head_data_i << {head_byte_ofs, 3'b000};
+
   // SC and AMO were performed by the L1D, so they leave alone without a CSB write
-  assign drain_atomic = (committed_cnt != '0) && (head_op_i != OP_STORE);
-  assign drain_split = (committed_cnt != '0) && (head_op_i == OP_STORE) && head_split_i;
+  assign drain_atomic   = (committed_cnt != '0) && (head_op_i != OP_STORE);
+  assign drain_split    = (committed_cnt != '0) && (head_op_i == OP_STORE) && head_split_i;
 
   hw_lsu_sq_split u_split (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .drain_split_i (drain_split),
       .size_i        (head_size_i),
-      .byte_ofs_i    (head_byte_ofs_i),
-      .dw_idx_i      (head_dw_idx_i),
+      .byte_ofs_i    (head_byte_ofs),
+      .dw_idx_i      (head_dw_idx),
       .data_i        (head_data_i),
-      .view_data_i   (head_view_data_i),
+      .view_data_i   (head_view_data),
       .csb_accept_i  (csb_accept_i),
       .split_ppn_we_i(split_ppn_we_i),
       .split_ppn_lo_i(split_ppn_lo_i),
@@ -133,10 +141,10 @@ module hw_lsu_sq_drain
 
   always_comb begin
     csb_insert_o = '0;
-    csb_insert_o[0].line = {head_ppn_i, head_dw_idx_i[DW_IN_PAGE_W-1:DwInLineW]};
-    csb_insert_o[0].dw_in_line = head_dw_idx_i[DwInLineW-1:0];
-    csb_insert_o[0].mask = head_mask_i;
-    csb_insert_o[0].data = head_view_data_i;
+    csb_insert_o[0].line = {head_ppn_i, head_dw_idx[DW_IN_PAGE_W-1:DwInLineW]};
+    csb_insert_o[0].dw_in_line = head_dw_idx[DwInLineW-1:0];
+    csb_insert_o[0].mask = head_mask;
+    csb_insert_o[0].data = head_view_data;
     csb_insert_o[1].line = {next_ppn_i, next_dw_idx_i[DW_IN_PAGE_W-1:DwInLineW]};
     csb_insert_o[1].dw_in_line = next_dw_idx_i[DwInLineW-1:0];
     csb_insert_o[1].mask = next_mask_i;

@@ -29,8 +29,8 @@ module hw_lsu_sq_entry
 
     // Store-set predecessor lookup
     input sq_ptr_t                sq_head_i,
-    input logic    [SQ_DEPTH-1:0] valid_vec_i,
-    input logic    [SQ_DEPTH-1:0] resolved_vec_i,
+    input logic                   from_head_i,
+    input logic    [SQ_DEPTH-1:0] blocking_i,
 
     // Events for this entry
     input logic replay_grant_i,
@@ -46,7 +46,6 @@ module hw_lsu_sq_entry
 
     // Control state
     output logic valid_o,
-    output logic committed_o,
     output logic addr_valid_o,
     output logic data_valid_o,
     output logic tlb_wait_o,
@@ -99,48 +98,56 @@ module hw_lsu_sq_entry
   typedef struct packed {
     vpn_t       page;
     page_ofs_t  offset;
-    byte_mask_t mask;
     exc_cause_e cause;
   } sq_addr_t;
 
-  sq_ctrl_t ctrl_d;
-  sq_ctrl_t ctrl_q;
-  sq_info_t info_q;
-  sq_addr_t addr_q;
-  xdata_t   data_q;
-  sq_ptr_t  pred_q;
+  sq_ctrl_t                    ctrl_d;
+  sq_ctrl_t                    ctrl_q;
+  sq_info_t                    info_q;
+  sq_addr_t                    addr_q;
+  xdata_t                      data_q;
+  sq_ptr_t                     pred_q;
 
-  logic     alloc_we;
-  sq_info_t alloc_info;
-  logic     d1_we;
-  logic     d1_pred_valid;
-  sq_ptr_t  d1_pred_sq;
-  logic     s1_we;
-  logic     s1_tlb_miss;
-  logic     s1_refill_seen;
-  logic     s1_exc;
-  logic     s1_split;
-  sq_addr_t s1_addr;
-  logic     s3_mark;
-  logic     data_we;
-  xdata_t   data_in;
-  logic     pred_live;
-  sq_ptr_t  self_ptr;
-  logic     flushed;
+  logic       [DISP_WIDTH-1:0] alloc_hit;
+  logic       [DISP_WIDTH-1:0] d1_hit;
+  logic       [  ST_PIPES-1:0] s1_hit;
+  logic       [  ST_PIPES-1:0] data_hit;
+  logic                        alloc_we;
+  sq_info_t                    alloc_info;
+  logic                        d1_we;
+  logic                        d1_pred_valid;
+  sq_ptr_t                     d1_pred_sq;
+  logic                        s1_we;
+  logic                        s1_tlb_miss;
+  logic                        s1_refill_seen;
+  logic                        s1_exc;
+  logic                        s1_split;
+  sq_addr_t                    s1_addr;
+  byte_mask_t                  s1_mask;
+  logic                        s3_mark;
+  logic                        data_we;
+  xdata_t                      data_in;
+  logic                        pred_below;
+  logic                        pred_from_head;
+  logic                        pred_older;
+  logic                        pred_blocks;
+  logic                        flushed;
 
   // ===========================================================================
   // Port decode
   // ===========================================================================
 
+  // Each write takes the fields of the first port unless a later port hits. The fields
+  // are used only under the write enable, so a zero default would just add gates.
   always_comb begin
-    alloc_we      = 1'b0;
-    alloc_info    = '0;
-    d1_we         = 1'b0;
-    d1_pred_valid = 1'b0;
-    d1_pred_sq    = '0;
+    alloc_we = 1'b0;
+    d1_we    = 1'b0;
     for (int k = 0; k < DISP_WIDTH; k++) begin
-      if (alloc_i[k].sq_we && (alloc_i[k].sq_ptr.idx == SQ_IDX_W'(Index))) begin
-        alloc_we            = 1'b1;
+      alloc_hit[k] = alloc_i[k].sq_we && (alloc_i[k].sq_ptr.idx == SQ_IDX_W'(Index));
+      d1_hit[k]    = ssp_d1_i[k].sq_we && (ssp_d1_i[k].sq_ptr.idx == SQ_IDX_W'(Index));
+      alloc_we     = alloc_we || alloc_hit[k];
+      d1_we        = d1_we || d1_hit[k];
+      if (k == 0 || alloc_hit[k]) begin
         alloc_info.wrap     = alloc_i[k].sq_ptr.wrap;
         alloc_info.op       = alloc_i[k].slot.op;
         alloc_info.size     = alloc_i[k].slot.size;
@@ -148,39 +155,32 @@ module hw_lsu_sq_entry
         alloc_info.lq_tail  = alloc_i[k].lq_tail;
         alloc_info.ssit_idx = alloc_i[k].ssit_idx;
       end
-      if (ssp_d1_i[k].sq_we && (ssp_d1_i[k].sq_ptr.idx == SQ_IDX_W'(Index))) begin
-        d1_we         = 1'b1;
+      if (k == 0 || d1_hit[k]) begin
         d1_pred_valid = ssp_d1_i[k].pred_valid;
         d1_pred_sq    = ssp_d1_i[k].pred_sq;
       end
     end
 
-    s1_we          = 1'b0;
-    s1_tlb_miss    = 1'b0;
-    s1_refill_seen = 1'b0;
-    s1_exc         = 1'b0;
-    s1_split       = 1'b0;
-    s1_addr        = '0;
-    s3_mark        = 1'b0;
-    data_we        = 1'b0;
-    data_in        = '0;
+    s1_we   = 1'b0;
+    s3_mark = 1'b0;
+    data_we = 1'b0;
     for (int p = 0; p < ST_PIPES; p++) begin
-      if (s1_i[p].valid && (s1_i[p].sq_ptr.idx == SQ_IDX_W'(Index))) begin
-        s1_we          = 1'b1;
+      s1_hit[p]   = s1_i[p].valid && (s1_i[p].sq_ptr.idx == SQ_IDX_W'(Index));
+      data_hit[p] = data_valid_i[p] && (data_i[p].sq_ptr.idx == SQ_IDX_W'(Index));
+      s1_we       = s1_we || s1_hit[p];
+      data_we     = data_we || data_hit[p];
+      s3_mark     = s3_mark || (s3_i[p].valid && (s3_i[p].sq_ptr.idx == SQ_IDX_W'(Index)));
+      if (p == 0 || s1_hit[p]) begin
         s1_tlb_miss    = s1_i[p].tlb_miss;
         s1_refill_seen = s1_i[p].refill_seen;
         s1_exc         = s1_i[p].exc;
         s1_split       = s1_i[p].split;
         s1_addr.page   = s1_i[p].page;
         s1_addr.offset = s1_i[p].offset;
-        s1_addr.mask   = s1_i[p].mask;
         s1_addr.cause  = s1_i[p].cause;
+        s1_mask        = s1_i[p].mask;
       end
-      if (s3_i[p].valid && (s3_i[p].sq_ptr.idx == SQ_IDX_W'(Index))) begin
-        s3_mark = 1'b1;
-      end
-      if (data_valid_i[p] && (data_i[p].sq_ptr.idx == SQ_IDX_W'(Index))) begin
-        data_we = 1'b1;
+      if (p == 0 || data_hit[p]) begin
         data_in = data_i[p].data;
       end
     end
@@ -190,13 +190,20 @@ module hw_lsu_sq_entry
   // Requests and kill
   // ===========================================================================
 
-  // Store-set chain through the predecessor
-  assign self_ptr = '{wrap: info_q.wrap, idx: SQ_IDX_W'(Index)};
-  assign pred_live = valid_vec_i[pred_q.idx] && (sq_age(
-      pred_q, sq_head_i
-  ) < sq_age(
-      self_ptr, sq_head_i
-  ));
+  // Store-set chain through the predecessor. A live entry at or above the head index has
+  // the head's wrap bit and one below it has the other, so the age compare needs only the
+  // index, and a pointer with the other wrap bit names a store that has left.
+  if (Index == 0) begin : g_first
+    assign pred_below = 1'b0;
+  end else begin : g_other
+    assign pred_below = pred_q.idx < SQ_IDX_W'(Index);
+  end
+
+  assign pred_from_head = pred_q.idx >= sq_head_i.idx;
+  assign pred_older = (pred_q.wrap == (sq_head_i.wrap ^ !pred_from_head))
+                      && (pred_from_head ? (!from_head_i || pred_below)
+                                         : (!from_head_i && pred_below));
+  assign pred_blocks = ctrl_q.pred_valid && pred_older && blocking_i[pred_q.idx];
 
   // Committed stores have retired ROB ids that can wrap, so they are never compared
   assign flushed = rob_killed(info_q.rob_id, flush_rob_id_i, rob_head_id_i);
@@ -216,8 +223,7 @@ module hw_lsu_sq_entry
   always_comb begin
     ctrl_d = ctrl_q;
 
-    ctrl_d.set_resolved = ctrl_q.addr_valid && ctrl_q.data_valid
-                          && (!ctrl_q.pred_valid || !pred_live || resolved_vec_i[pred_q.idx]);
+    ctrl_d.set_resolved = ctrl_q.addr_valid && ctrl_q.data_valid && !pred_blocks;
 
     if (dtlb_refill_i && ctrl_q.tlb_wait && !ctrl_q.in_pipe) begin
       ctrl_d.tlb_ready = 1'b1;
@@ -259,7 +265,7 @@ module hw_lsu_sq_entry
       ctrl_d.committed = 1'b1;
     end
 
-    // Address, data and mask stay readable after the entry leaves or dies
+    // Address and data stay readable after the entry leaves or dies
     if (leave_i || kill_o) begin
       ctrl_d.valid     = 1'b0;
       ctrl_d.committed = 1'b0;
@@ -303,7 +309,6 @@ module hw_lsu_sq_entry
   // ===========================================================================
 
   assign valid_o             = ctrl_q.valid;
-  assign committed_o         = ctrl_q.committed;
   assign addr_valid_o        = ctrl_q.addr_valid;
   assign data_valid_o        = ctrl_q.data_valid;
   assign tlb_wait_o          = ctrl_q.tlb_wait;
@@ -333,7 +338,7 @@ module hw_lsu_sq_entry
   assign view_o.split        = ctrl_q.split;
   assign view_o.ppn          = addr_q.page[PPN_W-1:0];
   assign view_o.dw_idx       = addr_q.offset[PAGE_OFS_W-1:DWORD_OFS_W];
-  assign view_o.mask         = addr_q.mask;
+  assign view_o.mask         = dword_mask(addr_q.offset[DWORD_OFS_W-1:0], info_q.size);
   assign view_o.data         = data_q << {addr_q.offset[DWORD_OFS_W-1:0], 3'b000};
 
   // ===========================================================================
@@ -342,6 +347,8 @@ module hw_lsu_sq_entry
 
   `HW_ASSERT_NEVER(a_alloc_live, alloc_we && ctrl_q.valid)
   `HW_ASSERT_NEVER(a_s1_dead, s1_we && !ctrl_q.valid)
+  `HW_ASSERT_NEVER(a_s1_mask, s1_we && (s1_mask != dword_mask(s1_addr.offset[DWORD_OFS_W-1:0],
+                                                              info_q.size)))
   `HW_ASSERT_NEVER(a_data_dead, data_we && !ctrl_q.valid)
   `HW_ASSERT_NEVER(
       a_commit_incomplete,
