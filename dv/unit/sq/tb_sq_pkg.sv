@@ -5,6 +5,11 @@
 package tb_sq_pkg;
 
   import hw_lsu_pkg::*;
+  import tb_pkg::tb_cycle;
+  import tb_pkg::tb_errors;
+  import tb_pkg::tb_error;
+  import tb_pkg::tb_info;
+  import tb_pkg::tb_bytes;
 
   // ===========================================================================
   // Port bundles
@@ -54,37 +59,10 @@ package tb_sq_pkg;
   } tb_sq_sample_t;
 
   // ===========================================================================
-  // Status
-  // ===========================================================================
-
-  localparam int unsigned MAX_ERRORS = 20;
-
-  longint tb_cycle;
-  int unsigned tb_errors;
-
-  function automatic void tb_error(string msg);
-    tb_errors++;
-    if (tb_errors <= MAX_ERRORS) $display("ERROR cycle %0d: %s", tb_cycle, msg);
-  endfunction
-
-  function automatic void tb_info(string msg);
-    $display("INFO  cycle %0d: %s", tb_cycle, msg);
-  endfunction
-
-  // ===========================================================================
   // Helpers
   // ===========================================================================
   // Written here rather than taken from the design package so that expected
   // values never share code with the design.
-
-  function automatic int unsigned tb_bytes(mem_size_e size);
-    case (size)
-      SIZE_B:  return 1;
-      SIZE_H:  return 2;
-      SIZE_W:  return 4;
-      default: return 8;
-    endcase
-  endfunction
 
   // Bytes of the first doubleword
   function automatic byte_mask_t tb_mask(logic [2:0] ofs, mem_size_e size);

@@ -3,9 +3,9 @@
 # =============================================================================
 
 SQ_UNIT_DIR   := $(BUILD_DIR)/unit_sq
-SQ_UNIT_TB    := dv/tb/tb_sys_if.sv dv/unit/sq/tb_sq_pkg.sv dv/unit/sq/tb_sq_top.sv
+SQ_UNIT_TB    := dv/tb/tb_sys_if.sv dv/tb/tb_pkg.sv dv/unit/sq/tb_sq_pkg.sv dv/unit/sq/tb_sq_top.sv
 SQ_UNIT_DEPS  := $(addprefix $(ROOT)/,$(SQ_UNIT_TB)) $(RTL_FILES) \
-                 $(wildcard unit/sq/*.svh) tb/tb_random.svh unit/sq/unit.mk
+                 $(wildcard unit/sq/*.svh) $(wildcard tb/*.svh) unit/sq/unit.mk
 
 UNIT_BINS     += $(SQ_UNIT_DIR)/RVWMO/Vtb $(SQ_UNIT_DIR)/RVTSO/Vtb
 
