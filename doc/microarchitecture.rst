@@ -92,8 +92,12 @@ Module                Directory     Job
 ``hw_lsu_lq_search``  ``rtl/lq``    violation and invalidation search,
                                     squash select
 ``hw_lsu_lq_pick``    ``rtl/lq``    oldest requests in the LQ ring
-``hw_lsu_sq``         ``rtl/sq``    SQ entries, set-resolve, completion,
-                                    commit, drain, replay after a DTLB miss
+``hw_lsu_sq``         ``rtl/sq``    SQ tail and walk-back, read ports,
+                                    completion, replay after a DTLB miss
+``hw_lsu_sq_entry``   ``rtl/sq``    state of one SQ entry, set-resolve
+``hw_lsu_sq_drain``   ``rtl/sq``    SQ commit and head pointers, CSB
+                                    inserts
+``hw_lsu_sq_split``   ``rtl/sq``    CSB inserts of a split store's halves
 ``hw_lsu_sq_pick``    ``rtl/sq``    oldest two requests in the SQ ring
 ``hw_lsu_fwd``        ``rtl/sq``    forwarding for both load pipes
 ``hw_lsu_fwd_pipe``   ``rtl/sq``    two-stage SQ search of one load pipe
@@ -340,9 +344,8 @@ Group        Fields
 Operation    valid, committed, op, size, ROB id, wrap bit, ``lq_tail``, SSIT
              index, predecessor pointer and valid from D1
 Address      page (virtual until translated, physical after, always
-             virtual for a split store), page offset,
-             byte mask of the first doubleword, split, exception and cause,
-             DTLB wait and ready, address valid
+             virtual for a split store), page offset, split, exception and
+             cause, DTLB wait and ready, address valid
 Data         data valid, 64-bit data as written
 State        in pipe, search finished (S3), completion reported, done at the
              head, split done, set-resolved
@@ -352,12 +355,58 @@ Every entry is shown to the LQ, the forwarding unit and the predictor as an
 ``sq_view_t``, with the data shifted to its place in the doubleword. The view
 never shows the data of an SC or AMO as valid, because that data is an
 operand and not the value of memory. A load that overlaps such an entry
-therefore waits until the entry leaves.
+therefore waits until the entry leaves. The byte mask of the view is not
+stored. It is formed from the page offset and the size, because the mask
+that S1 writes is always the bytes of the store's first doubleword, which
+the assertion ``a_s1_mask`` checks.
+
+The entries are read through the one-hot ports of the table below. Each
+port carries only the fields that its user takes.
+
+================= ===================== =====================================
+Port              Select                Fields
+================= ===================== =====================================
+Head              SQ head               op, split, size, page offset,
+                                        physical page, data as written
+Next              entry after the head  op, split, and the view's page,
+                                        doubleword index, mask and data
+Replay, two       replay pick           index and wrap bit
+Store pipe, two   ``rd_ptr_i``          the fields of ``sq_rd_t``
+Completion, two   completion pick       ROB id
+Commit            oldest uncommitted    the fields of ``sq_head_t``
+================= ===================== =====================================
+
+The head port returns the data as written. ``hw_lsu_sq_drain`` places it
+in the doubleword and forms its mask once, for the CSB insert and for the
+halves of a split store.
 
 Besides the entries, the SQ holds one split page register with the two
 physical pages of the split store that the ordering unit last finished, and
 a flag that records that the CSB has taken the first half of the split store
-at the SQ head.
+at the SQ head. Both are kept in ``hw_lsu_sq_split``.
+
+A store checks its predecessor for set-resolve (Section 6.3) without an age
+subtraction. A valid entry at or above the head index carries the head's
+wrap bit and one below it carries the other. The predecessor is therefore
+older when its pointer has the wrap bit that its index implies and its
+index comes first in the order from the head. The valid and set-resolved
+bits are combined into one vector, and each entry selects one bit of it.
+
+The cells of ``hw_lsu_sq`` were counted with Yosys on the unit alone, in
+generic gates, by the command ``yosys -m slang -p "read_slang -D SYNTHESIS
+-I rtl/include <files of rtl/hw_lsu.f> --top hw_lsu_sq; synth -top
+hw_lsu_sq -flatten; stat"``. The table below gives the count for the single
+module that held the SQ before it was split and for the present RTL, with
+its narrowed read ports, formed view mask, shared set-resolve lookup and
+write selects without a zero default. Generic cells cannot be compared with
+the ASAP7 cells of a full synthesis, which has not been rerun.
+
+============================== =========== ==========
+RTL                            Cells       Flops
+============================== =========== ==========
+Single module                  131,801     9,726
+Present                        111,229     9,342
+============================== =========== ==========
 
 4.4 Response-owed bits
 ----------------------
