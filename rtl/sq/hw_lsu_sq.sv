@@ -158,13 +158,14 @@ module hw_lsu_sq
   // Entries
   // ===========================================================================
 
-  // A store waits on its predecessor while that store is live and not set-resolved
+  // Predecessor lookup
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       from_head[i] = SQ_IDX_W'(i) >= head_q.idx;
     end
   end
 
+  // A store waits on its predecessor while that store is live and not set-resolved
   assign blocking_vec = valid_vec & ~resolved_vec;
 
   for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_entry

@@ -110,8 +110,7 @@ module hw_lsu_sq_drain
   // Drain
   // ===========================================================================
 
-  // The head port reads the data as written, so it is placed here once rather than in
-  // every entry
+  // Placed data and mask of the head entry
   assign head_byte_ofs  = head_offset_i[DWORD_OFS_W-1:0];
   assign head_dw_idx    = head_offset_i[PAGE_OFS_W-1:DWORD_OFS_W];
   assign head_mask      = dword_mask(head_byte_ofs, head_size_i);

@@ -338,6 +338,7 @@ module hw_lsu_sq_entry
   assign view_o.split        = ctrl_q.split;
   assign view_o.ppn          = addr_q.page[PPN_W-1:0];
   assign view_o.dw_idx       = addr_q.offset[PAGE_OFS_W-1:DWORD_OFS_W];
+  // S1 writes the bytes of the first doubleword as the mask, so it is formed, not stored
   assign view_o.mask         = dword_mask(addr_q.offset[DWORD_OFS_W-1:0], info_q.size);
   assign view_o.data         = data_q << {addr_q.offset[DWORD_OFS_W-1:0], 3'b000};
 
