@@ -358,3 +358,33 @@ Microarchitecture Specification*.
      - The second half is sent first. The first page was translated without
        a fault by the load's first pass. Section "Memory order".
      - Not yet covered (split load with a faulting second page)
+   * - DR-28
+     - A split load that crosses a page was at the ROB head when the DTLB
+       entry of its first page had been replaced, and the new walk faulted.
+       The second half, sent first, had already read the L1D.
+     - Medium
+     - A split load that crosses a page sends a probe of its first page
+       with an empty byte mask, which reads nothing, before its second half.
+       Its first half then carries the physical page and makes no DTLB
+       lookup. A split store sends no write prefetch. Section "Misaligned
+       accesses".
+     - ``dv test order_split_load_first_page``, ``dv test
+       order_split_store_first_page`` and ``dv test
+       order_split_store_second_page``
+   * - DR-29
+     - A load or store that crosses a doubleword inside one page faulted at
+       the ROB head in its second half, sent first, and reported the next
+       doubleword as ``tval``, although its first byte lies in the same page.
+     - Low
+     - A fault names the next doubleword only when the second part lies in
+       the next page. Section "Misaligned accesses".
+     - ``dv test order_split_load_same_page`` and ``dv test
+       order_split_store_same_page``
+   * - DR-30
+     - An LR or AMO of a word dispatched with the zero-extend bit set
+       returned its result zero-extended, although the bit is defined for
+       loads only.
+     - Low
+     - The ordering unit uses the bit for split loads only. Section
+       "Operations at the ROB head".
+     - ``dv test order_atomic_unsigned``

@@ -75,40 +75,41 @@ out.
 Each module is kept in a file of its own name, in the directory given in the
 table below.
 
-===================== ============= ==========================================
-Module                Directory     Job
-===================== ============= ==========================================
-``hw_lsu``            ``rtl``       unit wiring and event collection
-``hw_lsu_dispatch``   ``rtl/top``   D0 allocation and the dispatch ready
-``hw_lsu_csr``        ``rtl/top``   control, status and event counters
-``hw_lsu_ssp``        ``rtl/ssp``   SSIT, LFST, training and clearing
-``hw_ram_1rw``        ``rtl/ram``   one-port RAM wrapper
-``hw_onehot_mux``     ``rtl/lib``   AND-OR multiplexer under a one-hot select
-``hw_lsu_lq``         ``rtl/lq``    LQ pointers, owed bits, miss data, late
-                                    port
-``hw_lsu_lq_entry``   ``rtl/lq``    state of one LQ entry
-``hw_lsu_lq_wake``    ``rtl/lq``    wake conditions and barrier pointer
-``hw_lsu_lq_select``  ``rtl/lq``    replay select and load issue ready
-``hw_lsu_lq_search``  ``rtl/lq``    violation and invalidation search,
-                                    squash select
-``hw_lsu_lq_pick``    ``rtl/lq``    oldest requests in the LQ ring
-``hw_lsu_sq``         ``rtl/sq``    SQ entries, set-resolve, completion,
-                                    commit, drain, replay after a DTLB miss
-``hw_lsu_sq_pick``    ``rtl/sq``    oldest two requests in the SQ ring
-``hw_lsu_fwd``        ``rtl/sq``    forwarding for both load pipes
-``hw_lsu_fwd_pipe``   ``rtl/sq``    two-stage SQ search of one load pipe
-``hw_lsu_csb``        ``rtl/csb``   CSB entries, merge, drain, online
-                                    interlock
-``hw_lsu_csb_search`` ``rtl/csb``   two-stage CSB search of one load pipe
-``hw_lsu_ld_pipe``    ``rtl/pipe``  one load pipe, L0 to L4
-``hw_lsu_st_pipe``    ``rtl/pipe``  one store address pipe, S0 to S3
-``hw_lsu_flush_kill`` ``rtl/pipe``  flush kill of pipe stages and held
-                                    candidates
-``hw_lsu_dtlb_port``  ``rtl/pipe``  DTLB request and response of one pipe
-``hw_lsu_order``      ``rtl/order`` fences, atomics, split accesses,
-                                    reservation and fault reports at the
-                                    ROB head
-===================== ============= ==========================================
+====================== ============= ==========================================
+Module                 Directory     Job
+====================== ============= ==========================================
+``hw_lsu``             ``rtl``       unit wiring and event collection
+``hw_lsu_dispatch``    ``rtl/top``   D0 allocation and the dispatch ready
+``hw_lsu_csr``         ``rtl/top``   control, status and event counters
+``hw_lsu_ssp``         ``rtl/ssp``   SSIT, LFST, training and clearing
+``hw_ram_1rw``         ``rtl/ram``   one-port RAM wrapper
+``hw_onehot_mux``      ``rtl/lib``   AND-OR multiplexer under a one-hot select
+``hw_lsu_lq``          ``rtl/lq``    LQ pointers, owed bits, miss data, late
+                                     port
+``hw_lsu_lq_entry``    ``rtl/lq``    state of one LQ entry
+``hw_lsu_lq_wake``     ``rtl/lq``    wake conditions and barrier pointer
+``hw_lsu_lq_select``   ``rtl/lq``    replay select and load issue ready
+``hw_lsu_lq_search``   ``rtl/lq``    violation and invalidation search,
+                                     squash select
+``hw_lsu_lq_pick``     ``rtl/lq``    oldest requests in the LQ ring
+``hw_lsu_sq``          ``rtl/sq``    SQ entries, set-resolve, completion,
+                                     commit, drain, replay after a DTLB miss
+``hw_lsu_sq_pick``     ``rtl/sq``    oldest two requests in the SQ ring
+``hw_lsu_fwd``         ``rtl/sq``    forwarding for both load pipes
+``hw_lsu_fwd_pipe``    ``rtl/sq``    two-stage SQ search of one load pipe
+``hw_lsu_csb``         ``rtl/csb``   CSB entries, merge, drain, online
+                                     interlock
+``hw_lsu_csb_search``  ``rtl/csb``   two-stage CSB search of one load pipe
+``hw_lsu_ld_pipe``     ``rtl/pipe``  one load pipe, L0 to L4
+``hw_lsu_st_pipe``     ``rtl/pipe``  one store address pipe, S0 to S3
+``hw_lsu_flush_kill``  ``rtl/pipe``  flush kill of pipe stages and held
+                                     candidates
+``hw_lsu_dtlb_port``   ``rtl/pipe``  DTLB request and response of one pipe
+``hw_lsu_order``       ``rtl/order`` fences, atomics, reservation and fault
+                                     reports at the ROB head
+``hw_lsu_order_split`` ``rtl/order`` half sequence of a split access at the
+                                     ROB head
+====================== ============= ==========================================
 
 The package ``hw_lsu_pkg`` holds every type that crosses a unit boundary and
 the shared helper functions. The assertion macros are kept in
@@ -912,7 +913,8 @@ ROB head has moved past the operation. A flush that kills the operation in
 the arm cycle cancels it. For an SC the reservation is checked again in the
 arm cycle, and an SC that has lost it fails locally. The store data is sent as
 written, and the ``aq`` and ``rl`` bits of the request are forced on in the
-RVTSO build.
+RVTSO build. The zero-extend bit of a slot is used for loads only, so the
+result of an LR or AMO of a word is always sign-extended.
 
 9.5 Reservation
 ---------------
@@ -947,19 +949,42 @@ page just translated. Its entry keeps the virtual page because the second
 page can only be found from it. The SQ reports a split store complete only
 after the ordering unit has marked it split done.
 
-At the head, ``hw_lsu_order`` sends each half through the replay slot of pipe
-0, a load pipe for a load and a store pipe for a store. It raises a half
-request for one cycle, the replay select of that queue gives the next cycle's
-pipe 0 slot to it and lowers that pipe's issue ready, and the oldest ready
-replay that the select had picked for pipe 0 moves to pipe 1. A half pass
-carries its own virtual page, doubleword and byte mask and is translated in L1
-or S1. It raises no wakeup and changes no LQ or SQ entry state, except that
-a load half that misses sets the response-owed bit of its index. Its outcome
-returns to the ordering unit from L4 (load) or S3 (store). The second half is
-sent first, so that a fault of the second page is found before any load half
-takes data. A half that misses in the DTLB, or that the L1D refuses, is sent
-again when the outcome returns. The sequences of the two kinds are given in the
-table below.
+At the head, the sequencer ``hw_lsu_order_split`` sends each part through the
+replay slot of pipe 0, a load pipe for a load and a store pipe for a store. It
+raises a half request for one cycle, the replay select of that queue gives the
+next cycle's pipe 0 slot to it and lowers that pipe's issue ready, and the
+oldest ready replay that the select had picked for pipe 0 moves to pipe 1. A
+part carries its own page, doubleword and byte mask, and it is translated in
+L1 or S1 unless it carries a physical page. It raises no wakeup and changes no
+LQ or SQ entry state, except that a load part that misses sets the
+response-owed bit of its index. Its outcome returns to the sequencer from L4
+(load) or S3 (store). A part that misses in the DTLB, or that the L1D
+refuses, is sent again when the outcome returns.
+
+The parts are sent in the order of the table below. Every page of a split
+load is translated at the head without a fault before any part of it reads
+the L1D. The first page is translated again there because the DTLB entry that
+the first pass used may have been replaced since, and the new walk may fault.
+
+======= ========================= ================= ============================
+Part    Sent for                  Byte mask         Page
+======= ========================= ================= ============================
+Probe   split load that crosses   empty             first, virtual
+        a page
+Second  every split access        second doubleword second, virtual
+First   split load                first doubleword  first, physical, from the
+                                                    probe or from the second
+                                                    part in one page
+First   split store               first doubleword  first, virtual
+======= ========================= ================= ============================
+
+A probe is translated in L1 and sends no L1D request and no search. The L1D
+request of a second part whose page faults is killed in L2, as for any load
+that faults. The first part of a load carries its physical page with the
+``translated`` bit of ``lq_replay_t`` and makes no DTLB lookup, so no fault can
+follow a read. A store part, and the first pass of a split store, send no
+write prefetch, because the store can still fault in its other page. The
+sequences of the two kinds are given in the table below.
 
 ============ ==================================================================
 Operation    Sequence at the ROB head
@@ -978,10 +1003,12 @@ Split store  Waits for address and data and until the SQ holds no committed
              it complete like any other store.
 ============ ==================================================================
 
-A half that faults ends the sequence with a head completion that carries the
-cause of a load or a store and, as ``tval``, the virtual address of the first
-byte of that half. A split store that faults sets nothing in the split page
-register and never reaches the CSB. A flush that kills the head operation
+A part that faults ends the sequence with a head completion that carries the
+cause of a load or a store. Its ``tval`` is the first byte of the second page
+when the second part of a page crossing faults, and the access address when
+the page of the first byte faults, which includes a crossing inside one page.
+A split store that faults sets nothing in the split page register and never
+reaches the CSB. A flush that kills the head operation
 ends the sequence in any state, and any half still in a pipe is killed there
 by the same flush.
 

@@ -370,11 +370,13 @@ package hw_lsu_pkg;
   } lq_rd_t;
 
   // LQ replay into a load pipe, registered, valid for one cycle. A half of a split load at the
-  // ROB head brings its own virtual address and bytes.
+  // ROB head brings its own address and bytes. A half with an empty mask only translates its
+  // page, and a translated half carries the physical page and skips the DTLB.
   typedef struct packed {
     logic       valid;
     lq_ptr_t    lq_ptr;
     logic       half;
+    logic       translated;
     vpn_t       page;
     page_ofs_t  offset;
     byte_mask_t mask;

@@ -59,7 +59,15 @@ class tb_ref_model;
       cause = (o.op == OP_LR) ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
       return 1;
     end
-    return pt.fault(o.va, is_store_like(o.op), cause);
+    if (pt.fault(o.va, is_store_like(o.op), cause)) return 1;
+
+    // A crossing access faults in its second page with that page's first byte
+    if ((int'(o.va[PAGE_OFS_W-1:0]) + tb_bytes(o.size)) > (1 << PAGE_OFS_W)) begin
+      tval = {o.va[VA_W-1:PAGE_OFS_W] + 1'b1, PAGE_OFS_W'(0)};
+      if (pt.fault(tval, is_store_like(o.op), cause)) return 1;
+      tval = o.va;
+    end
+    return 0;
   endfunction
 
   // ===========================================================================
@@ -127,7 +135,7 @@ class tb_ref_model;
 
     case (e.op.op)
       OP_LOAD: begin
-        check_value(e, tb_extend(mem.read_value(pa, size), e.op.size, e.op.is_unsigned), "load");
+        check_value(e, tb_extend(read_va(e.op.va, size), e.op.size, e.op.is_unsigned), "load");
         loads_checked++;
       end
       OP_LR: begin
@@ -137,8 +145,7 @@ class tb_ref_model;
         loads_checked++;
       end
       OP_STORE: begin
-        mem.write_value(pa, e.op.data, size);
-        commit_store(pa, e.op.data, size);
+        write_va(e.op.va, e.op.data, size);
         stores_applied++;
       end
       OP_SC: begin
@@ -178,6 +185,44 @@ class tb_ref_model;
       end
       default: ;
     endcase
+  endfunction
+
+  // ===========================================================================
+  // Accesses that may cross a page
+  // ===========================================================================
+
+  // Bytes of the access that lie in its first page
+  function int unsigned first_page_bytes(vaddr_t va, int unsigned size);
+    int unsigned room;
+    room = (1 << PAGE_OFS_W) - int'(va[PAGE_OFS_W-1:0]);
+    return (size < room) ? size : room;
+  endfunction
+
+  function xdata_t read_va(vaddr_t va, int unsigned size);
+    int unsigned first;
+    vaddr_t      next_va;
+    xdata_t      value;
+    first = first_page_bytes(va, size);
+    value = mem.read_value(pt.translate(va), first);
+    if (first < size) begin
+      next_va = va + vaddr_t'(first);
+      value |= mem.read_value(pt.translate(next_va), size - first) << (8 * first);
+    end
+    return value;
+  endfunction
+
+  function void write_va(vaddr_t va, xdata_t data, int unsigned size);
+    int unsigned first;
+    paddr_t      pa;
+    first = first_page_bytes(va, size);
+    pa    = pt.translate(va);
+    mem.write_value(pa, data, first);
+    commit_store(pa, data, first);
+    if (first < size) begin
+      pa = pt.translate(va + vaddr_t'(first));
+      mem.write_value(pa, data >> (8 * first), size - first);
+      commit_store(pa, data >> (8 * first), size - first);
+    end
   endfunction
 
   // ===========================================================================

@@ -43,12 +43,13 @@ class tb_tests extends tb_test_base;
 
   // Directed tests live in one class per area
   task automatic run_directed();
-    tb_review_tests review   = new(this);
-    tb_disamb_tests disamb   = new(this);
-    tb_csb_tests    csb      = new(this);
-    tb_trace_tests  trace    = new(this);
-    tb_squash_tests squash   = new(this);
-    tb_review_tests areas[$] = '{review, disamb, csb, trace, squash};
+    tb_review_tests    review   = new(this);
+    tb_disamb_tests    disamb   = new(this);
+    tb_csb_tests       csb      = new(this);
+    tb_trace_tests     trace    = new(this);
+    tb_squash_tests    squash   = new(this);
+    tb_order_fix_tests order    = new(this);
+    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, order};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);

@@ -67,6 +67,13 @@ module hw_lsu_order
     ORD_HALF_FILL = 4'd8   // split load half missed, waiting for its miss data
   } ord_state_e;
 
+  // Parts of a split access in the order they are sent
+  typedef enum logic [1:0] {
+    PART_PROBE = 2'd0,  // first page of a split load, translated without a read
+    PART_HIGH  = 2'd1,  // second doubleword
+    PART_LOW   = 2'd2   // first doubleword
+  } split_part_e;
+
   typedef logic [VPN_W+DW_IN_PAGE_W-1:0] vdw_t;
 
   typedef struct packed {
@@ -149,8 +156,10 @@ module hw_lsu_order
   xdata_t               rsp_result;
 
   // Split access
-  logic                 half_q;
-  logic                 half_d;
+  split_part_e          part_q;
+  split_part_e          part_d;
+  logic                 page_cross;
+  logic                 part_translated;
   lq_replay_t           ld_req_q;
   lq_replay_t           ld_req_d;
   lq_replay_t           ld_half_req;
@@ -283,19 +292,36 @@ module hw_lsu_order
   // ===========================================================================
 
   // The second half starts at the next doubleword, which may be in the next page
-  assign half_vdw = op_q.vdw + vdw_t'(half_q);
+  assign page_cross = &op_q.vdw[DW_IN_PAGE_W-1:0];
+  assign half_vdw = op_q.vdw + vdw_t'(part_q == PART_HIGH);
   assign split_bytes = 16'(dword_mask(3'd0, op_q.size)) << op_q.dw_ofs;
-  assign half_mask = half_q ? split_bytes[15:8] : split_bytes[7:0];
-  assign half_tval = half_q ? {half_vdw, 3'b000} : {op_q.vdw, op_q.dw_ofs};
 
   always_comb begin
-    ld_half_req        = '0;
-    ld_half_req.valid  = 1'b1;
-    ld_half_req.lq_ptr = op_q.lq_ptr;
-    ld_half_req.half   = 1'b1;
-    ld_half_req.page   = half_vdw[VPN_W+DW_IN_PAGE_W-1:DW_IN_PAGE_W];
-    ld_half_req.offset = {half_vdw[DW_IN_PAGE_W-1:0], 3'b000};
-    ld_half_req.mask   = half_mask;
+    unique case (part_q)
+      PART_HIGH: half_mask = split_bytes[15:8];
+      PART_LOW:  half_mask = split_bytes[7:0];
+      default:   half_mask = '0;
+    endcase
+  end
+
+  // Only a fault of the next page names the next doubleword
+  assign half_tval = ((part_q == PART_HIGH) && page_cross) ? {half_vdw, 3'b000}
+                                                           : {op_q.vdw, op_q.dw_ofs};
+
+  // The first half of a load reuses the page found by the probe or by the second half, so no
+  // translation can fault after a half has read the L1D
+  assign part_translated = (part_q == PART_LOW) && !split_store;
+
+  always_comb begin
+    ld_half_req            = '0;
+    ld_half_req.valid      = 1'b1;
+    ld_half_req.lq_ptr     = op_q.lq_ptr;
+    ld_half_req.half       = 1'b1;
+    ld_half_req.translated = part_translated;
+    ld_half_req.page       = part_translated ? vpn_t'(ppn_lo_q)
+                                             : half_vdw[VPN_W+DW_IN_PAGE_W-1:DW_IN_PAGE_W];
+    ld_half_req.offset     = {half_vdw[DW_IN_PAGE_W-1:0], 3'b000};
+    ld_half_req.mask       = half_mask;
   end
 
   always_comb begin
@@ -303,8 +329,8 @@ module hw_lsu_order
     st_half_req.valid  = 1'b1;
     st_half_req.sq_ptr = sq_head_i.sq_ptr;
     st_half_req.half   = 1'b1;
-    st_half_req.page   = ld_half_req.page;
-    st_half_req.offset = ld_half_req.offset;
+    st_half_req.page   = half_vdw[VPN_W+DW_IN_PAGE_W-1:DW_IN_PAGE_W];
+    st_half_req.offset = {half_vdw[DW_IN_PAGE_W-1:0], 3'b000};
     st_half_req.mask   = half_mask;
   end
 
@@ -352,7 +378,7 @@ module hw_lsu_order
     lq_done_d    = 1'b0;
     sq_done_d    = 1'b0;
     sc_consume   = 1'b0;
-    half_d       = half_q;
+    part_d       = part_q;
     high_data_d  = high_data_q;
     ld_req_d     = '0;
     st_req_d     = '0;
@@ -366,7 +392,7 @@ module hw_lsu_order
         op_d.rob_id = rob_head_id_i;
         op_d.op = lq_at_head ? lq_head_i.op : OP_STORE;
         op_d.size = lq_at_head ? lq_head_i.size : sq_head_i.size;
-        op_d.is_unsigned = lq_head_i.is_unsigned;
+        op_d.is_unsigned = lq_head_i.is_unsigned && (lq_head_i.op == OP_LOAD);
         op_d.dw_ofs      = (lq_head_i.op == OP_LR) ? lq_head_i.offset[DWORD_OFS_W-1:0]
                                                    : sq_head_i.offset[DWORD_OFS_W-1:0];
         op_d.pdst = lq_head_i.pdst;
@@ -416,7 +442,7 @@ module hw_lsu_order
           busy_d  = 1'b1;
           state_d = ORD_ARM;
         end else if (split_load_go || split_store_go) begin
-          half_d  = 1'b1;
+          part_d  = (split_load_go && (&op_d.vdw[DW_IN_PAGE_W-1:0])) ? PART_PROBE : PART_HIGH;
           state_d = ORD_HALF_SEND;
         end
       end
@@ -436,14 +462,25 @@ module hw_lsu_order
       end
 
       ORD_HALF_WAIT, ORD_HALF_FILL: begin
+        if (half_rsp.valid && (part_q == PART_HIGH)
+            && ((half_rsp.status == HALF_DATA) || (half_rsp.status == HALF_MISS))) begin
+          ppn_hi_d = half_rsp.ppn;
+          if (!page_cross) begin
+            ppn_lo_d = half_rsp.ppn;
+          end
+        end
+
         if (op_killed) begin
           state_d = ORD_IDLE;
         end else if (half_fill && (state_q == ORD_HALF_FILL)
                      || half_rsp.valid && (half_rsp.status == HALF_DATA)) begin
-          if (half_q) begin
+          if (part_q == PART_PROBE) begin
+            ppn_lo_d = half_rsp.ppn;
+            part_d   = PART_HIGH;
+            state_d  = ORD_HALF_SEND;
+          end else if (part_q == PART_HIGH) begin
             high_data_d = half_data;
-            ppn_hi_d    = half_rsp.ppn;
-            half_d      = 1'b0;
+            part_d      = PART_LOW;
             state_d     = ORD_HALF_SEND;
           end else if (split_store) begin
             ppn_we_d     = 1'b1;
@@ -546,7 +583,7 @@ module hw_lsu_order
       st_req_q     <= '0;
       ppn_we_q     <= 1'b0;
       split_done_q <= 1'b0;
-      half_q       <= 1'b0;
+      part_q       <= PART_HIGH;
     end else begin
       state_q      <= state_d;
       busy_q       <= busy_d;
@@ -559,7 +596,7 @@ module hw_lsu_order
       st_req_q     <= st_req_d;
       ppn_we_q     <= ppn_we_d;
       split_done_q <= split_done_d;
-      half_q       <= half_d;
+      part_q       <= part_d;
     end
   end
 
@@ -650,6 +687,9 @@ module hw_lsu_order
   `HW_ASSERT(a_half_req_pulse, ld_half_req_o.valid |=> !ld_half_req_o.valid)
   `HW_ASSERT(a_st_half_req_pulse, st_half_req_o.valid |=> !st_half_req_o.valid)
   `HW_ASSERT_NEVER(a_split_ppn_busy, split_ppn_we_o && !sq_committed_empty_i)
+  `HW_ASSERT_NEVER(a_store_probe, st_half_req_o.valid && (st_half_req_o.mask == '0))
+  `HW_ASSERT_NEVER(a_probe_miss, ld_half_i.valid && (ld_half_i.status == HALF_MISS)
+                   && (part_q == PART_PROBE))
 
   `HW_COVER(c_fence_drain_wait, (state_q == ORD_IDLE) && lq_at_head && lq_fence && !fence_go)
   `HW_COVER(c_sc_local_fail, (state_q == ORD_IDLE) && sc_fail && !head_flushed)
@@ -659,5 +699,7 @@ module hw_lsu_order
   `HW_COVER(c_split_load_retry, ld_half_i.valid && (ld_half_i.status == HALF_RETRY))
   `HW_COVER(c_split_load_fault, ld_half_i.valid && (ld_half_i.status == HALF_FAULT))
   `HW_COVER(c_split_store_fault, st_half_i.valid && (st_half_i.status == HALF_FAULT))
+  `HW_COVER(c_probe_fault, ld_half_i.valid && (ld_half_i.status == HALF_FAULT)
+            && (part_q == PART_PROBE))
 
 endmodule

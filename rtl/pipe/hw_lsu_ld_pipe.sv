@@ -84,6 +84,7 @@ module hw_lsu_ld_pipe
     page_ofs_t  offset;
     logic       split;
     logic       half;
+    logic       probe;        // split half that only translates its page
     logic       translated;
     logic       exc;
     exc_cause_e cause;
@@ -102,6 +103,7 @@ module hw_lsu_ld_pipe
   // L0
   logic       l0_replay;
   logic       l0_half;
+  logic       l0_probe;
   logic       l0_valid;
   logic       l0_kill;
   logic       l0_live;
@@ -200,6 +202,7 @@ module hw_lsu_ld_pipe
 
   assign l0_replay   = replay_i.valid;
   assign l0_half     = replay_i.valid && replay_i.half;
+  assign l0_probe    = l0_half && (replay_i.mask == '0);
   assign l0_valid    = replay_i.valid || issue_valid_i;
   assign lq_rd_ptr_o = l0_replay ? replay_i.lq_ptr : issue_i.lq_ptr;
 
@@ -233,6 +236,7 @@ module hw_lsu_ld_pipe
     l0_ctx.translated  = l0_replay && lq_rd_i.translated;
     l0_ctx.split       = crosses_dword(l0_byte_ofs, lq_rd_i.size);
     l0_ctx.half        = l0_half;
+    l0_ctx.probe       = l0_probe;
     l0_ctx.exc         = (lq_rd_i.op == OP_LR) && misaligned(l0_byte_ofs, lq_rd_i.size);
     l0_ctx.cause       = EXC_LOAD_MISALIGNED;
 
@@ -241,7 +245,7 @@ module hw_lsu_ld_pipe
 
     if (l0_half) begin
       l0_ctx.page       = replay_i.page;
-      l0_ctx.translated = 1'b0;
+      l0_ctx.translated = replay_i.translated;
       l0_ctx.split      = 1'b0;
       l0_ctx.exc        = 1'b0;
       l0_ctx.dep_waited = 1'b0;
@@ -262,7 +266,7 @@ module hw_lsu_ld_pipe
   );
 
   assign l0_live   = l0_valid && !l0_kill;
-  assign l0_search = (lq_rd_i.op == OP_LOAD) && !l0_ctx.split;
+  assign l0_search = (lq_rd_i.op == OP_LOAD) && !l0_ctx.split && !l0_probe;
 
   // Held behind an older barrier. The barrier pointer is known before L1, so a held load
   // sends no L1D request and takes no MSHR.
@@ -519,6 +523,8 @@ module hw_lsu_ld_pipe
     l3_half.data  = l3_dword;
     if (l3_q.exc) begin
       l3_half.status = HALF_FAULT;
+    end else if (l3_q.probe && !l3_tlb_miss_q) begin
+      l3_half.status = HALF_DATA;
     end else if (l3_done && !l3_drop) begin
       l3_half.status = HALF_DATA;
     end else if ((l3_reason == WAIT_MISS) && !l3_drop) begin
@@ -612,6 +618,8 @@ module hw_lsu_ld_pipe
   `HW_ASSERT(a_done_written_back, l4_o.valid && l4_o.done |-> wb_valid_o)
   `HW_ASSERT(a_done_no_exc, l4_o.valid && l4_o.done |-> !l4_o.exc && !l4_o.split)
   `HW_ASSERT_NEVER(a_half_wakes, l2_wake_q && l2_q.half)
+  `HW_ASSERT_NEVER(a_probe_reads, l1d_req_valid_o && l1_q.probe)
+  `HW_ASSERT_NEVER(a_translated_half_looks_up, dtlb_req_valid_o && l1_q.half && l1_q.translated)
   `HW_ASSERT(a_half_at_head, half_o.valid |-> (l4_rob_id_q == rob_head_id_i))
   `HW_ASSERT(a_park_without_data,
              l3_park_o.valid == (l3_result.valid && !l3_result.done
@@ -620,6 +628,7 @@ module hw_lsu_ld_pipe
                                     wake_valid_o, wb_valid_o, cancel_valid_o, l4_o.valid})
 
   `HW_COVER(c_half_miss, half_o.valid && (half_o.status == HALF_MISS))
+  `HW_COVER(c_probe_fault, l3_half.valid && l3_q.probe && l3_q.exc)
   `HW_COVER(c_hit_writeback, l4_o.valid && l4_o.done && !l4_o.fwd_valid)
   `HW_COVER(c_forward_writeback, l4_o.valid && l4_o.done && l4_o.fwd_valid)
   `HW_COVER(c_tlb_wake_now, l4_o.valid && (l4_o.wait_reason == WAIT_TLB) && l4_o.wake_now)

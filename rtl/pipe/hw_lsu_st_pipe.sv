@@ -215,10 +215,12 @@ module hw_lsu_st_pipe
     s1_o.cause       = s1_tlb_fault ? s1_tlb_cause : s1_q.cause;
   end
 
-  // Write-permission prefetch, skipped for a repeat of the last line
+  // Write-permission prefetch, skipped for a repeat of the last line. A split store can still
+  // fault in its other page at the ROB head, so neither its first pass nor its halves prefetch.
   assign s1_line      = {s1_tlb_ppn, s1_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};
   assign s1_pf_repeat = pf_line_valid_q && (s1_line == pf_line_q);
-  assign s1_pf        = s1_live && s1_tlb_hit && l1d_online_i && !s1_pf_repeat;
+  assign s1_pf        = s1_live && s1_tlb_hit && l1d_online_i && !s1_pf_repeat
+                        && !s1_q.split && !s1_q.half;
 
   // ===========================================================================
   // S2 violation search and prefetch
