@@ -8,6 +8,7 @@ rtl/lq/hw_lsu_lq_pick.sv
 rtl/lq/hw_lsu_lq_search.sv
 rtl/lq/hw_lsu_lq_select.sv
 rtl/lq/hw_lsu_lq_wake.sv
+rtl/order/hw_lsu_order_split.sv
 rtl/order/hw_lsu_order.sv
 rtl/pipe/hw_lsu_dtlb_port.sv
 rtl/pipe/hw_lsu_flush_kill.sv

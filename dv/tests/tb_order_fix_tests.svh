@@ -5,17 +5,17 @@
 class tb_order_fix_tests extends tb_review_tests;
 
   typedef enum int {
-    FIRST_PAGE_AT_HEAD,   // crosses a page, the first page faults only at the head
-    SECOND_PAGE,          // crosses a page, the second page faults
-    SAME_PAGE_AT_HEAD     // crosses a doubleword, its one page faults only at the head
+    FIRST_PAGE_AT_HEAD,  // crosses a page, the first page faults only at the head
+    SECOND_PAGE,         // crosses a page, the second page faults
+    SAME_PAGE_AT_HEAD    // crosses a doubleword, its one page faults only at the head
   } split_fault_e;
 
   localparam int unsigned FaultLimit = 3000;
 
   // Pages of the crossing cases, with physical pages that are not adjacent
   localparam int unsigned RegionPage = 300;
-  localparam ppn_t        FirstPpn   = 44'h0_0def_1000;
-  localparam ppn_t        SecondPpn  = 44'h0_0def_0400;
+  localparam ppn_t FirstPpn = 44'h0_0def_1000;
+  localparam ppn_t SecondPpn = 44'h0_0def_0400;
 
   vpn_t first_vpn;
   vpn_t second_vpn;
@@ -113,10 +113,10 @@ class tb_order_fix_tests extends tb_review_tests;
   // of it reaches the L1D. The trap handler repairs the page, and the access
   // is then run again and checked by value.
   task automatic split_fault(bit store, split_fault_e kind);
-    int          access_prog [3];
+    int          access_prog[3];
     vaddr_t      page_start;
-    mem_size_e   sizes       [3] = '{SIZE_D, SIZE_W, SIZE_H};
-    int unsigned back        [3] = '{4, 2, 1};
+    mem_size_e   sizes      [3] = '{SIZE_D, SIZE_W, SIZE_H};
+    int unsigned back       [3] = '{4, 2, 1};
     directed_cfg();
     build_env();
     env.prog.map_data_pages(env.pt, 2, 0);
@@ -140,8 +140,8 @@ class tb_order_fix_tests extends tb_review_tests;
     for (int r = 0; r < 3 && !too_many_errors(); r++) begin
       int unsigned traps;
       string       what;
-      what = $sformatf("%s of %0d bytes, round %0d", store ? "store" : "load", tb_bytes(sizes[r]),
-                       r);
+      what =
+          $sformatf("%s of %0d bytes, round %0d", store ? "store" : "load", tb_bytes(sizes[r]), r);
       set_page_access(first_vpn, FirstPpn, 1);
       set_page_access(second_vpn, SecondPpn, kind != SECOND_PAGE);
       traps = env.rob.traps;
@@ -192,12 +192,14 @@ class tb_order_fix_tests extends tb_review_tests;
     map_crossing_pages();
     page_start = env.prog.region_va(RegionPage, 0);
     for (int round = 0; round < 40; round++) begin
-      vaddr_t    va;
-      vaddr_t    back;
-      mem_size_e size;
-      size = sizes[env.rng.range(0, 2)];
-      back = vaddr_t'(env.rng.range(1, tb_bytes(size) - 1));
-      case (env.rng.range(0, 2))
+      vaddr_t      va;
+      vaddr_t      back;
+      int unsigned place;
+      mem_size_e   size;
+      size  = sizes[env.rng.range(0, 2)];
+      back  = vaddr_t'(env.rng.range(1, tb_bytes(size) - 1));
+      place = env.rng.range(0, 2);
+      case (place)
         0:       va = page_start + vaddr_t'(1 << PAGE_OFS_W) - back;
         1:       va = page_start + vaddr_t'(64 * env.rng.range(1, 60)) - back;
         default: va = page_start + vaddr_t'(64 * env.rng.range(1, 60) + 8) - back;
@@ -223,8 +225,8 @@ class tb_order_fix_tests extends tb_review_tests;
   // request on the atomic channel. The same pair without a trap succeeds.
   task automatic resv_trap();
     vaddr_t         base;
-    int             sc_prog [4];
-    bit             expect_fail [4] = '{1, 0, 1, 0};
+    int             sc_prog    [4];
+    bit             expect_fail[4] = '{1, 0, 1, 0};
     tb_review_watch watches_sc [4];
     directed_cfg();
     build_env();
@@ -258,8 +260,8 @@ class tb_order_fix_tests extends tb_review_tests;
       end
       if (!retired_ok(watches_sc[r], what)) continue;
       if (watches_sc[r].value != xdata_t'(expect_fail[r])) begin
-        tb_error($sformatf("%s returned %0d, expected %0d", what, watches_sc[r].value,
-                           expect_fail[r]));
+        tb_error($sformatf(
+                 "%s returned %0d, expected %0d", what, watches_sc[r].value, expect_fail[r]));
       end
     end
     tb_info($sformatf("%0d traps", env.rob.traps));

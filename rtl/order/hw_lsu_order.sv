@@ -56,23 +56,14 @@ module hw_lsu_order
   localparam int unsigned FenceWriteBit = 0;
 
   typedef enum logic [3:0] {
-    ORD_IDLE      = 4'd0,  // watching the ROB head
-    ORD_ARM       = 4'd1,  // head busy raised, request goes out next cycle
-    ORD_REQ       = 4'd2,  // atomic request presented
-    ORD_RSP       = 4'd3,  // waiting for the atomic response
-    ORD_WB        = 4'd4,  // result waiting for the late port
-    ORD_DONE      = 4'd5,  // finished, until the ROB retires or flushes it
-    ORD_HALF_SEND = 4'd6,  // split half request to pipe 0
-    ORD_HALF_WAIT = 4'd7,  // split half in the pipe
-    ORD_HALF_FILL = 4'd8   // split load half missed, waiting for its miss data
+    ORD_IDLE  = 4'd0,  // watching the ROB head
+    ORD_ARM   = 4'd1,  // head busy raised, request goes out next cycle
+    ORD_REQ   = 4'd2,  // atomic request presented
+    ORD_RSP   = 4'd3,  // waiting for the atomic response
+    ORD_WB    = 4'd4,  // result waiting for the late port
+    ORD_DONE  = 4'd5,  // finished, until the ROB retires or flushes it
+    ORD_SPLIT = 4'd6   // split access halves in the sequencer
   } ord_state_e;
-
-  // Parts of a split access in the order they are sent
-  typedef enum logic [1:0] {
-    PART_PROBE = 2'd0,  // first page of a split load, translated without a read
-    PART_HIGH  = 2'd1,  // second doubleword
-    PART_LOW   = 2'd2   // first doubleword
-  } split_part_e;
 
   typedef logic [VPN_W+DW_IN_PAGE_W-1:0] vdw_t;
 
@@ -88,105 +79,82 @@ module hw_lsu_order
     vdw_t                   vdw;          // virtual doubleword of a split access
   } head_op_t;
 
-  ord_state_e           state_q;
-  ord_state_e           state_d;
-  head_op_t             op_q;
-  head_op_t             op_d;
-  logic                 busy_q;
-  logic                 busy_d;
-  logic                 amo_valid_q;
-  logic                 amo_valid_d;
-  l1d_amo_req_t         amo_q;
-  l1d_amo_req_t         amo_d;
-  logic                 late_valid_q;
-  logic                 late_valid_d;
-  wb_t                  late_wb_q;
-  wb_t                  late_wb_d;
-  logic                 cmpl_valid_q;
-  logic                 cmpl_valid_d;
-  head_cmpl_t           cmpl_q;
-  head_cmpl_t           cmpl_d;
-  logic                 lq_done_q;
-  logic                 lq_done_d;
-  logic                 sq_done_q;
-  logic                 sq_done_d;
-  logic                 res_valid_q;
-  logic                 res_valid_d;
-  line_addr_t           res_line_q;
-  line_addr_t           res_line_d;
+  ord_state_e   state_q;
+  ord_state_e   state_d;
+  head_op_t     op_q;
+  head_op_t     op_d;
+  logic         busy_q;
+  logic         busy_d;
+  logic         amo_valid_q;
+  logic         amo_valid_d;
+  l1d_amo_req_t amo_q;
+  l1d_amo_req_t amo_d;
+  logic         late_valid_q;
+  logic         late_valid_d;
+  wb_t          late_wb_q;
+  wb_t          late_wb_d;
+  logic         cmpl_valid_q;
+  logic         cmpl_valid_d;
+  head_cmpl_t   cmpl_q;
+  head_cmpl_t   cmpl_d;
+  logic         lq_done_q;
+  logic         lq_done_d;
+  logic         sq_done_q;
+  logic         sq_done_d;
+  logic         res_valid_q;
+  logic         res_valid_d;
+  line_addr_t   res_line_q;
+  line_addr_t   res_line_d;
 
   // ROB head view
-  logic                 lq_at_head;
-  logic                 sq_at_head;
-  logic                 head_flushed;
-  logic                 op_killed;
-  logic                 drained;
-  line_addr_t           lq_line;
-  line_addr_t           sq_line;
-  paddr_t               lq_paddr;
-  paddr_t               sq_paddr;
-  vaddr_t               sq_tval;
-  logic                 lq_mem;
-  logic                 lq_atomic_sq;
-  logic                 lq_fence;
-  logic                 fence_drain;
-  logic                 sq_ready;
+  logic         lq_at_head;
+  logic         sq_at_head;
+  logic         head_flushed;
+  logic         op_killed;
+  logic         drained;
+  line_addr_t   lq_line;
+  line_addr_t   sq_line;
+  paddr_t       lq_paddr;
+  paddr_t       sq_paddr;
+  vaddr_t       sq_tval;
+  logic         lq_mem;
+  logic         lq_atomic_sq;
+  logic         lq_fence;
+  logic         fence_drain;
+  logic         sq_ready;
 
   // Head actions
-  logic                 lq_fault;
-  logic                 atomic_fault;
-  logic                 store_fault;
-  logic                 any_fault;
-  logic                 fence_go;
-  logic                 lr_go;
-  logic                 amo_go;
-  logic                 sc_ready;
-  logic                 sc_fail;
-  logic                 sc_go;
-  logic                 split_load_go;
-  logic                 split_store_go;
+  logic         lq_fault;
+  logic         atomic_fault;
+  logic         store_fault;
+  logic         any_fault;
+  logic         fence_go;
+  logic         lr_go;
+  logic         amo_go;
+  logic         sc_ready;
+  logic         sc_fail;
+  logic         sc_go;
+  logic         split_load_go;
+  logic         split_store_go;
 
   // Reservation and response
-  logic                 inv_hits_res;
-  logic                 sc_res_ok;
-  logic                 armed_sc_ok;
-  logic                 sc_consume;
-  logic                 rsp_take;
-  logic                 lr_res_set;
-  xdata_t               rsp_result;
+  logic         inv_hits_res;
+  logic         sc_res_ok;
+  logic         armed_sc_ok;
+  logic         sc_consume;
+  logic         rsp_take;
+  logic         lr_res_set;
+  xdata_t       rsp_result;
 
   // Split access
-  split_part_e          part_q;
-  split_part_e          part_d;
-  logic                 page_cross;
-  logic                 part_translated;
-  lq_replay_t           ld_req_q;
-  lq_replay_t           ld_req_d;
-  lq_replay_t           ld_half_req;
-  st_replay_t           st_req_q;
-  st_replay_t           st_req_d;
-  st_replay_t           st_half_req;
-  logic                 split_store;
-  half_rsp_t            half_rsp;
-  ppn_t                 ppn_hi_q;
-  ppn_t                 ppn_hi_d;
-  logic                 ppn_we_q;
-  logic                 ppn_we_d;
-  logic                 split_done_q;
-  logic                 split_done_d;
-  ppn_t                 ppn_lo_q;
-  ppn_t                 ppn_lo_d;
-  xdata_t               high_data_q;
-  xdata_t               high_data_d;
-  vdw_t                 half_vdw;
-  vaddr_t               half_tval;
-  logic         [ 15:0] split_bytes;
-  byte_mask_t           half_mask;
-  logic                 half_fill;
-  xdata_t               half_data;
-  logic         [127:0] split_pair;
-  xdata_t               split_joined;
-  xdata_t               split_result;
+  logic         split_store;
+  logic         split_start;
+  logic         split_load_done;
+  xdata_t       split_load_data;
+  logic         split_store_done;
+  logic         split_fault;
+  exc_cause_e   split_fault_cause;
+  vaddr_t       split_fault_tval;
 
   // ===========================================================================
   // ROB head view
@@ -288,62 +256,42 @@ module hw_lsu_order
                        && sq_committed_empty_i;
 
   // ===========================================================================
-  // Split halves
+  // Split access sequencer
   // ===========================================================================
 
-  // The second half starts at the next doubleword, which may be in the next page
-  assign page_cross = &op_q.vdw[DW_IN_PAGE_W-1:0];
-  assign half_vdw = op_q.vdw + vdw_t'(part_q == PART_HIGH);
-  assign split_bytes = 16'(dword_mask(3'd0, op_q.size)) << op_q.dw_ofs;
-
-  always_comb begin
-    unique case (part_q)
-      PART_HIGH: half_mask = split_bytes[15:8];
-      PART_LOW:  half_mask = split_bytes[7:0];
-      default:   half_mask = '0;
-    endcase
-  end
-
-  // Only a fault of the next page names the next doubleword
-  assign half_tval = ((part_q == PART_HIGH) && page_cross) ? {half_vdw, 3'b000}
-                                                           : {op_q.vdw, op_q.dw_ofs};
-
-  // The first half of a load reuses the page found by the probe or by the second half, so no
-  // translation can fault after a half has read the L1D
-  assign part_translated = (part_q == PART_LOW) && !split_store;
-
-  always_comb begin
-    ld_half_req            = '0;
-    ld_half_req.valid      = 1'b1;
-    ld_half_req.lq_ptr     = op_q.lq_ptr;
-    ld_half_req.half       = 1'b1;
-    ld_half_req.translated = part_translated;
-    ld_half_req.page       = part_translated ? vpn_t'(ppn_lo_q)
-                                             : half_vdw[VPN_W+DW_IN_PAGE_W-1:DW_IN_PAGE_W];
-    ld_half_req.offset     = {half_vdw[DW_IN_PAGE_W-1:0], 3'b000};
-    ld_half_req.mask       = half_mask;
-  end
-
-  always_comb begin
-    st_half_req        = '0;
-    st_half_req.valid  = 1'b1;
-    st_half_req.sq_ptr = sq_head_i.sq_ptr;
-    st_half_req.half   = 1'b1;
-    st_half_req.page   = half_vdw[VPN_W+DW_IN_PAGE_W-1:DW_IN_PAGE_W];
-    st_half_req.offset = {half_vdw[DW_IN_PAGE_W-1:0], 3'b000};
-    st_half_req.mask   = half_mask;
-  end
-
   assign split_store = op_q.op == OP_STORE;
-  assign half_rsp = split_store ? st_half_i : ld_half_i;
 
-  assign half_fill = fill_take_i && (fill_i.id == op_q.lq_ptr.idx);
-  assign half_data = (state_q == ORD_HALF_FILL) ? fill_i.data : half_rsp.data;
-
-  // The first half arrives last and is joined with the second
-  assign split_pair = {high_data_q, half_data};
-  assign split_joined = split_pair[{1'b0, op_q.dw_ofs, 3'b000}+:XLEN];
-  assign split_result = load_format(split_joined, 3'd0, op_q.size, op_q.is_unsigned);
+  // A split load that crosses a page translates its first page before either half is read
+  hw_lsu_order_split u_split (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (split_start),
+      .start_probe_i (split_load_go && (&op_d.vdw[DW_IN_PAGE_W-1:0])),
+      .kill_i        (op_killed),
+      .store_i       (split_store),
+      .vdw_i         (op_q.vdw),
+      .dw_ofs_i      (op_q.dw_ofs),
+      .size_i        (op_q.size),
+      .is_unsigned_i (op_q.is_unsigned),
+      .lq_ptr_i      (op_q.lq_ptr),
+      .sq_ptr_i      (sq_head_i.sq_ptr),
+      .ld_half_req_o (ld_half_req_o),
+      .ld_half_i     (ld_half_i),
+      .fill_take_i   (fill_take_i),
+      .fill_i        (fill_i),
+      .st_half_req_o (st_half_req_o),
+      .st_half_i     (st_half_i),
+      .load_done_o   (split_load_done),
+      .load_data_o   (split_load_data),
+      .store_done_o  (split_store_done),
+      .fault_o       (split_fault),
+      .fault_cause_o (split_fault_cause),
+      .fault_tval_o  (split_fault_tval),
+      .split_done_o  (split_done_o),
+      .split_ppn_we_o(split_ppn_we_o),
+      .split_ppn_lo_o(split_ppn_lo_o),
+      .split_ppn_hi_o(split_ppn_hi_o)
+  );
 
   // ===========================================================================
   // Atomic response
@@ -378,14 +326,7 @@ module hw_lsu_order
     lq_done_d    = 1'b0;
     sq_done_d    = 1'b0;
     sc_consume   = 1'b0;
-    part_d       = part_q;
-    high_data_d  = high_data_q;
-    ld_req_d     = '0;
-    st_req_d     = '0;
-    ppn_we_d     = 1'b0;
-    split_done_d = 1'b0;
-    ppn_lo_d     = ppn_lo_q;
-    ppn_hi_d     = ppn_hi_q;
+    split_start  = 1'b0;
 
     unique case (state_q)
       ORD_IDLE: begin
@@ -442,68 +383,28 @@ module hw_lsu_order
           busy_d  = 1'b1;
           state_d = ORD_ARM;
         end else if (split_load_go || split_store_go) begin
-          part_d  = (split_load_go && (&op_d.vdw[DW_IN_PAGE_W-1:0])) ? PART_PROBE : PART_HIGH;
-          state_d = ORD_HALF_SEND;
+          split_start = 1'b1;
+          state_d     = ORD_SPLIT;
         end
       end
 
-      // The replay select takes the request in the next cycle
-      ORD_HALF_SEND: begin
+      ORD_SPLIT: begin
         if (op_killed) begin
           state_d = ORD_IDLE;
-        end else begin
-          if (split_store) begin
-            st_req_d = st_half_req;
-          end else begin
-            ld_req_d = ld_half_req;
-          end
-          state_d = ORD_HALF_WAIT;
-        end
-      end
-
-      ORD_HALF_WAIT, ORD_HALF_FILL: begin
-        if (half_rsp.valid && (part_q == PART_HIGH)
-            && ((half_rsp.status == HALF_DATA) || (half_rsp.status == HALF_MISS))) begin
-          ppn_hi_d = half_rsp.ppn;
-          if (!page_cross) begin
-            ppn_lo_d = half_rsp.ppn;
-          end
-        end
-
-        if (op_killed) begin
-          state_d = ORD_IDLE;
-        end else if (half_fill && (state_q == ORD_HALF_FILL)
-                     || half_rsp.valid && (half_rsp.status == HALF_DATA)) begin
-          if (part_q == PART_PROBE) begin
-            ppn_lo_d = half_rsp.ppn;
-            part_d   = PART_HIGH;
-            state_d  = ORD_HALF_SEND;
-          end else if (part_q == PART_HIGH) begin
-            high_data_d = half_data;
-            part_d      = PART_LOW;
-            state_d     = ORD_HALF_SEND;
-          end else if (split_store) begin
-            ppn_we_d     = 1'b1;
-            ppn_lo_d     = half_rsp.ppn;
-            split_done_d = 1'b1;
-            state_d      = ORD_DONE;
-          end else begin
-            late_valid_d   = 1'b1;
-            late_wb_d.data = split_result;
-            state_d        = ORD_WB;
-          end
-        end else if (half_rsp.valid && (half_rsp.status == HALF_MISS)) begin
-          state_d = ORD_HALF_FILL;
-        end else if (half_rsp.valid && (half_rsp.status == HALF_FAULT)) begin
+        end else if (split_load_done) begin
+          late_valid_d   = 1'b1;
+          late_wb_d.data = split_load_data;
+          state_d        = ORD_WB;
+        end else if (split_store_done) begin
+          state_d = ORD_DONE;
+        end else if (split_fault) begin
           cmpl_valid_d = 1'b1;
           cmpl_d.exc   = 1'b1;
-          cmpl_d.cause = half_rsp.cause;
-          cmpl_d.tval  = half_tval;
+          cmpl_d.cause = split_fault_cause;
+          cmpl_d.tval  = split_fault_tval;
           lq_done_d    = !split_store;
           sq_done_d    = split_store;
           state_d      = ORD_DONE;
-        end else if (half_rsp.valid) begin
-          state_d = ORD_HALF_SEND;
         end
       end
 
@@ -579,11 +480,6 @@ module hw_lsu_order
       cmpl_valid_q <= 1'b0;
       lq_done_q    <= 1'b0;
       sq_done_q    <= 1'b0;
-      ld_req_q     <= '0;
-      st_req_q     <= '0;
-      ppn_we_q     <= 1'b0;
-      split_done_q <= 1'b0;
-      part_q       <= PART_HIGH;
     end else begin
       state_q      <= state_d;
       busy_q       <= busy_d;
@@ -592,22 +488,14 @@ module hw_lsu_order
       cmpl_valid_q <= cmpl_valid_d;
       lq_done_q    <= lq_done_d;
       sq_done_q    <= sq_done_d;
-      ld_req_q     <= ld_req_d;
-      st_req_q     <= st_req_d;
-      ppn_we_q     <= ppn_we_d;
-      split_done_q <= split_done_d;
-      part_q       <= part_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    op_q        <= op_d;
-    amo_q       <= amo_d;
-    late_wb_q   <= late_wb_d;
-    cmpl_q      <= cmpl_d;
-    high_data_q <= high_data_d;
-    ppn_lo_q    <= ppn_lo_d;
-    ppn_hi_q    <= ppn_hi_d;
+    op_q      <= op_d;
+    amo_q     <= amo_d;
+    late_wb_q <= late_wb_d;
+    cmpl_q    <= cmpl_d;
   end
 
   // ===========================================================================
@@ -647,12 +535,6 @@ module hw_lsu_order
   assign head_cmpl_o       = cmpl_q;
   assign head_busy_o       = busy_q;
   assign lq_head_done_o    = lq_done_q;
-  assign ld_half_req_o     = ld_req_q;
-  assign st_half_req_o     = st_req_q;
-  assign split_done_o      = split_done_q;
-  assign split_ppn_we_o    = ppn_we_q;
-  assign split_ppn_lo_o    = ppn_lo_q;
-  assign split_ppn_hi_o    = ppn_hi_q;
   assign sq_head_done_o    = sq_done_q;
 
   // The kill masks the request to keep a dead ROB id off the late port,
@@ -682,24 +564,13 @@ module hw_lsu_order
   `HW_ASSERT_KNOWN(a_outputs_known, {amo_valid_o, late_req_o.valid, head_cmpl_valid_o, head_busy_o,
                                      lq_head_done_o, sq_head_done_o})
 
-  `HW_ASSERT_NEVER(a_half_unexpected,
-                   (ld_half_i.valid || st_half_i.valid) && (state_q != ORD_HALF_WAIT))
-  `HW_ASSERT(a_half_req_pulse, ld_half_req_o.valid |=> !ld_half_req_o.valid)
-  `HW_ASSERT(a_st_half_req_pulse, st_half_req_o.valid |=> !st_half_req_o.valid)
   `HW_ASSERT_NEVER(a_split_ppn_busy, split_ppn_we_o && !sq_committed_empty_i)
-  `HW_ASSERT_NEVER(a_store_probe, st_half_req_o.valid && (st_half_req_o.mask == '0))
-  `HW_ASSERT_NEVER(a_probe_miss, ld_half_i.valid && (ld_half_i.status == HALF_MISS)
-                   && (part_q == PART_PROBE))
+  `HW_ASSERT_NEVER(a_split_outcome_idle,
+                   (split_load_done || split_store_done || split_fault) && (state_q != ORD_SPLIT))
 
   `HW_COVER(c_fence_drain_wait, (state_q == ORD_IDLE) && lq_at_head && lq_fence && !fence_go)
   `HW_COVER(c_sc_local_fail, (state_q == ORD_IDLE) && sc_fail && !head_flushed)
   `HW_COVER(c_sc_lost_when_armed, (state_q == ORD_ARM) && (op_q.op == OP_SC) && !armed_sc_ok)
   `HW_COVER(c_arm_cancelled, (state_q == ORD_ARM) && op_killed)
-  `HW_COVER(c_split_load_fill, (state_q == ORD_HALF_FILL) && half_fill)
-  `HW_COVER(c_split_load_retry, ld_half_i.valid && (ld_half_i.status == HALF_RETRY))
-  `HW_COVER(c_split_load_fault, ld_half_i.valid && (ld_half_i.status == HALF_FAULT))
-  `HW_COVER(c_split_store_fault, st_half_i.valid && (st_half_i.status == HALF_FAULT))
-  `HW_COVER(c_probe_fault, ld_half_i.valid && (ld_half_i.status == HALF_FAULT)
-            && (part_q == PART_PROBE))
 
 endmodule
