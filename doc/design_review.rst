@@ -165,7 +165,7 @@ Microarchitecture Specification*.
      - High
      - The virtual page is kept until the store reaches the ROB head, where
        the second page is translated. Section "Memory order".
-     - Not yet covered (split store across a page)
+     - ``dv test dr16_split_store_page``, ``dv test split_across_page``
    * - DR-17
      - A DTLB refill pulse during the L1 to L3 window of an operation that
        missed was lost, and the operation waited for a pulse that never
@@ -350,11 +350,11 @@ Microarchitecture Specification*.
      - High
      - The SQ records that the first half was taken and then offers the
        second half alone. Section "Memory order".
-     - Not yet covered (split store drain with one free CSB entry)
+     - ``dv test dr26_split_store_one_free``
    * - DR-27
      - A split load at the ROB head read its first half, and the second page
        then faulted. The first half had already reached the L1D.
      - Medium
      - The second half is sent first. The first page was translated without
        a fault by the load's first pass. Section "Memory order".
-     - Not yet covered (split load with a faulting second page)
+     - ``dv test dr27_split_load_no_l1d``, ``dv test split_fault_second_page``

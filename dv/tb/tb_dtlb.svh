@@ -20,6 +20,7 @@ class tb_dtlb;
 
   int unsigned   misses;
   int unsigned   refills;
+  int unsigned   page_misses [vpn_t];
 
   function new(tb_cfg cfg, tb_random rng, tb_page_table pt);
     this.cfg = cfg;
@@ -83,6 +84,8 @@ class tb_dtlb;
       bit walking;
       if (!s.dtlb_req_valid[p] || s.dtlb_rsp[p].hit) continue;
       misses++;
+      if (!page_misses.exists(s.dtlb_req[p].vpn)) page_misses[s.dtlb_req[p].vpn] = 0;
+      page_misses[s.dtlb_req[p].vpn]++;
       walking = 0;
       foreach (walks[i]) if (walks[i].vpn == s.dtlb_req[p].vpn) walking = 1;
       if (!walking) begin

@@ -30,6 +30,14 @@ class tb_l1d;
     logic [7:0] old;
   } undo_t;
 
+  typedef struct {
+    longint  cycle;
+    int      pipe;
+    lq_idx_t id;
+    paddr_t  pa;
+    logic    kill;
+  } load_req_t;
+
   tb_cfg        cfg;
   tb_random     rng;
   tb_env        env;
@@ -96,6 +104,10 @@ class tb_l1d;
   int unsigned  stale_fills;
   int unsigned  miss_allocs       [   lq_idx_t];
   line_addr_t   inv_requests      [          $];
+
+  // Load requests with their tags, kept only while a test sets the flag
+  bit           log_loads;
+  load_req_t    load_log          [          $];
 
   // Write order and visibility
   int unsigned  line_writes       [line_addr_t];
@@ -193,8 +205,11 @@ class tb_l1d;
       tb_error($sformatf("L1D tag on pipe %0d with no request in the cycle before", p));
       return;
     end
+    pa = {tag.ptag, req[p].offset};
+    if (log_loads) begin
+      load_log.push_back('{cycle: tb_cycle, pipe: p, id: req[p].id, pa: pa, kill: tag.kill});
+    end
     if (tag.kill) return;
-    pa           = {tag.ptag, req[p].offset};
     line         = pa[PA_W-1:LINE_OFS_W];
     last_load_line = line;
     rsp_valid[p] = 1'b1;

@@ -51,7 +51,11 @@ class tb_ref_model;
     return op == OP_STORE || op == OP_SC || op == OP_AMO;
   endfunction
 
+  // A crossing access whose first page translates can still fault on its
+  // second page, and then reports the first byte of that page as tval
   function bit expected_fault(tb_op_t o, output exc_cause_e cause, output vaddr_t tval);
+    vaddr_t last;
+    vaddr_t second;
     tval  = o.va;
     cause = EXC_LOAD_PAGE;
     if (o.op == OP_FENCE || o.op == OP_FENCE_I) return 0;
@@ -59,7 +63,35 @@ class tb_ref_model;
       cause = (o.op == OP_LR) ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;
       return 1;
     end
-    return pt.fault(o.va, is_store_like(o.op), cause);
+    if (pt.fault(o.va, is_store_like(o.op), cause)) return 1;
+
+    last = o.va + vaddr_t'(tb_bytes(o.size)) - 64'd1;
+    if (last[VA_W-1:PAGE_OFS_W] == o.va[VA_W-1:PAGE_OFS_W]) return 0;
+    second = {last[VA_W-1:PAGE_OFS_W], 12'h000};
+    if (!pt.fault(second, is_store_like(o.op), cause)) return 0;
+    tval = second;
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Byte translation
+  // ===========================================================================
+
+  // Each byte goes through the page table on its own, so both pages of a
+  // crossing access are read and written at their own physical addresses
+  function xdata_t read_access(vaddr_t va, int unsigned size);
+    xdata_t value;
+    value = '0;
+    for (int unsigned i = 0; i < size; i++) begin
+      value[8*i+:8] = mem.read_byte(pt.translate(va + vaddr_t'(i)));
+    end
+    return value;
+  endfunction
+
+  function void write_access(vaddr_t va, xdata_t data, int unsigned size);
+    for (int unsigned i = 0; i < size; i++) begin
+      mem.write_byte(pt.translate(va + vaddr_t'(i)), data[8*i+:8]);
+    end
   endfunction
 
   // ===========================================================================
@@ -127,7 +159,7 @@ class tb_ref_model;
 
     case (e.op.op)
       OP_LOAD: begin
-        check_value(e, tb_extend(mem.read_value(pa, size), e.op.size, e.op.is_unsigned), "load");
+        check_value(e, tb_extend(read_access(e.op.va, size), e.op.size, e.op.is_unsigned), "load");
         loads_checked++;
       end
       OP_LR: begin
@@ -137,8 +169,8 @@ class tb_ref_model;
         loads_checked++;
       end
       OP_STORE: begin
-        mem.write_value(pa, e.op.data, size);
-        commit_store(pa, e.op.data, size);
+        write_access(e.op.va, e.op.data, size);
+        commit_store(e.op.va, e.op.data, size);
         stores_applied++;
       end
       OP_SC: begin
@@ -184,14 +216,18 @@ class tb_ref_model;
   // Store visibility order
   // ===========================================================================
 
-  function void commit_store(paddr_t pa, xdata_t data, int unsigned size);
+  // A store opens one record per line it touches, and the halves of a
+  // crossing store share its sequence number
+  function void commit_store(vaddr_t va, xdata_t data, int unsigned size);
+    line_addr_t previous;
+    previous = '0;
     for (int unsigned i = 0; i < size; i++) begin
       paddr_t     byte_pa;
       line_addr_t line;
       commit_t    c;
-      byte_pa = pa + paddr_t'(i);
+      byte_pa = pt.translate(va + vaddr_t'(i));
       line    = byte_pa[PA_W-1:LINE_OFS_W];
-      if (i == 0 || byte_pa[LINE_OFS_W-1:0] == '0) begin
+      if (i == 0 || line != previous) begin
         c.seq   = commit_seq;
         c.cycle = tb_cycle;
         c.mask  = '0;
@@ -200,8 +236,12 @@ class tb_ref_model;
       end
       unwritten[line][$].mask[byte_pa[LINE_OFS_W-1:0]]      = 1'b1;
       unwritten[line][$].data[8*byte_pa[LINE_OFS_W-1:0]+:8] = data[8*i+:8];
+      previous = line;
     end
-    if (tb_trace) $display("TRACE %0d: commit %0d pa %h size %0d", tb_cycle, commit_seq, pa, size);
+    if (tb_trace) begin
+      $display("TRACE %0d: commit %0d va %h pa %h size %0d", tb_cycle, commit_seq, va,
+               pt.translate(va), size);
+    end
     commit_seq++;
   endfunction
 

@@ -240,12 +240,10 @@ Each entry below is one known issue, with its reason.
 
 1. Loads and stores that cross a doubleword run only at the ROB head, one at
    a time, after the store buffers drain (loads) or the SQ holds no committed
-   store (stores). No test crosses a page, faults in a second half or makes
-   the CSB take only the first half of a split store (DR-16, DR-26, DR-27),
-   and the halves of a split load are not compared with the RVWMO marked
-   loads. The reference model translates only the first byte of an access,
-   so it cannot check a page crossing. If the first page faults when it is
-   translated again at the head, the second half has already read the L1D.
+   store (stores). The halves of a split load are not compared with the RVWMO
+   marked loads. If the first page faults when it is translated again at the
+   head, the second half has already read the L1D. No test reaches that case,
+   because the testbench changes a page only in its trap handler.
 2. A load parked on a condition that already holds is replayed three cycles
    after its park, where the specification gives two. The unit test
    `lq/wake_level_latency` fails on both builds for this reason and is
