@@ -698,8 +698,9 @@ class tb_split_tests extends tb_review_tests;
   // Crossing and aligned accesses around page ends, line ends and inside
   // lines of twelve page pairs, six of which have one faulting page until
   // the trap handler repairs it, under back-pressure and flushes. The full
-  // variant stalls the write port in 85% of cycles and has mostly aligned
-  // stores, so split stores can commit with fewer than two CSB entries free.
+  // variant stalls the write port in 90% of cycles and puts sixteen aligned
+  // stores to random lines ahead of every four of these accesses, so split
+  // stores can commit with fewer than two CSB entries free.
   task automatic split_random(bit csb_full);
     page_kind_e  kinds[3] = '{PAGE_UNMAPPED, PAGE_READ_ONLY, PAGE_ACCESS};
     int unsigned pairs;
@@ -707,7 +708,7 @@ class tb_split_tests extends tb_review_tests;
     int unsigned full_samples;
     cfg.set_stress();
     cfg.hang_cycles = 8000;
-    if (csb_full) cfg.wr_stall_pct = 85;
+    if (csb_full) cfg.wr_stall_pct = 90;
     build_env();
     env.prog.map_data_pages(env.pt, 4, 0);
     pairs = 12;
@@ -718,12 +719,18 @@ class tb_split_tests extends tb_review_tests;
     end
 
     crossing = 0;
-    for (int i = 0; i < 160; i++) begin
+    for (int i = 0; i < (csb_full ? 240 : 160); i++) begin
+      int unsigned where;
       int unsigned dword;
       int unsigned offset;
       int unsigned bytes;
       mem_size_e   size;
       int          prog;
+      if (csb_full && i % 20 < 16) begin
+        void'(add_op(OP_STORE, at(env.rng.range(0, pairs - 1), 8 * env.rng.range(0, 1023)),
+                     SIZE_D));
+        continue;
+      end
       if (env.rng.chance(12)) begin
         env.prog.add(env.prog.random_access());
         continue;
@@ -735,7 +742,8 @@ class tb_split_tests extends tb_review_tests;
 
       // Doubleword at a page end, a line end, inside a line or at the start
       // of the second page, then a crossing or an aligned place in it
-      case (env.rng.range(0, 3))
+      where = env.rng.range(0, 3);
+      case (where)
         0:       dword = PageBytes - 8;
         1:       dword = 64 * env.rng.range(1, 63) - 8;
         2:       dword = 64 * env.rng.range(0, 63) + 8 * env.rng.range(0, 6);
@@ -743,12 +751,12 @@ class tb_split_tests extends tb_review_tests;
       endcase
       size  = env.rng.chance(10) ? SIZE_B : mem_size_e'(env.rng.range(1, 3));
       bytes = tb_bytes(size);
-      if (size == SIZE_B || env.rng.chance(csb_full ? 75 : 25)) begin
+      if (size == SIZE_B || env.rng.chance(25)) begin
         offset = bytes * env.rng.range(0, 8 / bytes - 1);
       end else begin
         offset = env.rng.range(9 - bytes, 7);
       end
-      prog = add_op(env.rng.chance(csb_full ? 20 : 55) ? OP_LOAD : OP_STORE,
+      prog = add_op(env.rng.chance(csb_full ? 30 : 55) ? OP_LOAD : OP_STORE,
                     at(env.rng.range(0, pairs - 1), dword + offset), size);
       env.prog.ops[prog].gap = env.rng.range(0, 2);
       if (crosses(env.prog.ops[prog].va, size)) crossing++;
