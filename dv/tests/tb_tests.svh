@@ -49,7 +49,8 @@ class tb_tests extends tb_test_base;
     tb_trace_tests     trace    = new(this);
     tb_squash_tests    squash   = new(this);
     tb_order_fix_tests order    = new(this);
-    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, order};
+    tb_split_tests     split    = new(this);
+    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, order, split};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);

@@ -128,7 +128,7 @@ make target named in each row. The target tests are also pass criteria of
 | Target 3: loads with a false wait | at most 2% | 0.000% | 0.000% | `make test` (`target3_store_sets`) |
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
-| Tests (top level, unit and litmus) | all pass | 159 pass, 1 known | 159 pass, 1 known | `make test` |
+| Tests (top level, unit and litmus) | all pass | 175 pass, 1 known | 175 pass, 1 known | `make test` |
 | Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 34 killed, none waived | | `make mutants` |
 | `.ci/run` on the 8-core machine | ten minutes | 23 min 19 s (lint 34 s, elab 46 s, test 585 s, mutants about 12 min) | | `.ci/run` |
 | Murphi message model | no error | 63,231 states, 2 s | 41,034 states, 1 s | `make model` (not rerun for this release) |
@@ -240,12 +240,10 @@ Each entry below is one known issue, with its reason.
 
 1. Loads and stores that cross a doubleword run only at the ROB head, one at
    a time, after the store buffers drain (loads) or the SQ holds no committed
-   store (stores). No test crosses a page, faults in a second half or makes
-   the CSB take only the first half of a split store (DR-16, DR-26, DR-27),
-   and the halves of a split load are not compared with the RVWMO marked
-   loads. The reference model translates only the first byte of an access,
-   so it cannot check a page crossing. If the first page faults when it is
-   translated again at the head, the second half has already read the L1D.
+   store (stores). The halves of a split load are not compared with the RVWMO
+   marked loads. If the first page faults when it is translated again at the
+   head, the second half has already read the L1D. No test reaches that case,
+   because the testbench changes a page only in its trap handler.
 2. A load parked on a condition that already holds is replayed three cycles
    after its park, where the specification gives two. The unit test
    `lq/wake_level_latency` fails on both builds for this reason and is
