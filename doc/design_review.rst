@@ -358,3 +358,15 @@ Microarchitecture Specification*.
      - The second half is sent first. The first page was translated without
        a fault by the load's first pass. Section "Memory order".
      - Not yet covered (split load with a faulting second page)
+   * - DR-28
+     - RVWMO: split load S waits behind a head miss, and a younger load Y of
+       the doubleword of S's second half has written back. Another hart writes
+       that doubleword, and the invalidation marks Y. S then reads the new
+       bytes at the ROB head, but its halves were never compared with the
+       marked loads, so Y retired with the old value.
+     - High
+     - Each half of a split load is compared with the marked loads in L2 on
+       its physical doubleword and byte mask, using the compare of pipe 0.
+       The late-port result of a split load makes every younger marked load
+       a squash candidate. Section "Memory order".
+     - ``dv test split_load_marks``

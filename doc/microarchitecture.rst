@@ -720,9 +720,13 @@ Wait reason      Wake condition
 ``WAIT_HEAD``    the ordering unit marks the entry done
 ================ ==============================================================
 
-Every condition except the pulses is a level, evaluated each cycle from
-current state, so a load that parks on a condition that already holds is
-ready in the next cycle.
+Every condition except the pulses is a level, evaluated each cycle from the
+entry's state. The same test is made on each L4 outcome with the wait reason
+and SQ or CSB index of the pass, and it sets the entry's ready flag at the
+end of L4. A load that parks on a condition that already holds is therefore
+ready in the cycle after its L4 and is shown as a replay in the cycle after
+that. The L4 test ends in the ready flop, so the replay pick still starts
+from flops.
 
 8.2 Seen bits and the L4 re-test
 --------------------------------
@@ -854,7 +858,11 @@ address, or writes a result on the late port (miss data or an LR result),
 every younger marked load whose bytes it overlaps becomes a squash candidate.
 That compare uses the physical doubleword address and the byte mask, in the
 same cycle and of the same width as the store violation search, so a load of
-another page never squashes a marked load. A late result is compared only in
+another page never squashes a marked load. Each half of a split load is
+compared in its L2 on its own doubleword and mask. Pipe 0 shows the half's
+address on its L2 port with the valid low and raises ``l2_half_o``, which
+enters only this compare, so the half uses the comparator of the pipe and
+adds no compare to the 64-entry pick. A late result is compared only in
 the cycle it is taken, and it also sees the loads that an invalidation marks
 in that cycle. The head load keeps miss data that arrives with the
 invalidation of its line, and a younger load marked in that cycle must not
@@ -995,9 +1003,11 @@ exactly once. Only one split store can be committed at a time, because the
 next one waits at the head until the SQ holds no committed store, so one
 register of two physical pages is enough.
 
-The halves of a split load are not compared with the RVWMO marked loads of
-Section 9.2, because they do not run the L2 update of the LQ entry. A younger
-marked load that overlaps a split load is therefore not squashed by it.
+The halves of a split load are compared with the RVWMO marked loads in L2
+(Section 9.2). The LQ entry of a split load keeps its virtual address, so
+its result on the late port cannot be compared by address. That result
+makes every younger marked load a squash candidate instead, which covers a
+load marked between a half's L2 and its miss data at the cost of a replay.
 
 10. Flow control and reset
 ==========================

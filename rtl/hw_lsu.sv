@@ -131,6 +131,7 @@ module hw_lsu
   logic         [LQ_DEPTH-1:0]   lq_owed;
   lq_barrier_t                   lq_barrier;
   ld_l2_t       [LD_PIPES-1:0]   ld_l2;
+  logic         [LD_PIPES-1:0]   ld_l2_half;
   logic         [LD_PIPES-1:0]   fwd_l2_wait;
   ld_park_t     [LD_PIPES-1:0]   ld_l3_park;
   ld_l4_t       [LD_PIPES-1:0]   ld_l4;
@@ -239,6 +240,7 @@ module hw_lsu
     .owed_o         (lq_owed),
     .barrier_o      (lq_barrier),
     .l2_i           (ld_l2),
+    .l2_half_i      (ld_l2_half),
     .l2_wait_i      (fwd_l2_wait),
     .l3_park_i      (ld_l3_park),
     .l3_fwd_i       (fwd_result),
@@ -383,6 +385,7 @@ module hw_lsu
       .fwd_req_o        (fwd_req[p]),
       .csb_search_o     (csb_search[p]),
       .l2_o             (ld_l2[p]),
+      .l2_half_o        (ld_l2_half[p]),
       .fwd_result_i     (fwd_result[p]),
       .inv_valid_i      (l1d_inv_valid_i),
       .inv_line_i       (l1d_inv_line_i),

@@ -35,6 +35,7 @@ module hw_lsu_lq
     output logic        [LQ_DEPTH-1:0] owed_o,
     output lq_barrier_t                barrier_o,
     input  ld_l2_t      [LD_PIPES-1:0] l2_i,
+    input  logic        [LD_PIPES-1:0] l2_half_i,
     input  logic        [LD_PIPES-1:0] l2_wait_i,
     input  ld_park_t    [LD_PIPES-1:0] l3_park_i,
     input  fwd_result_t [LD_PIPES-1:0] l3_fwd_i,
@@ -310,6 +311,7 @@ module hw_lsu_lq
   dw_addr_t   [LQ_DEPTH-1:0] entry_dw;
   logic                      head_at_rob;
   logic                      late_lr;
+  logic                      late_split;
   logic                      late_load;
   lq_idx_t                   late_idx;
   entry_vec_t                fill_wb;
@@ -346,9 +348,11 @@ module hw_lsu_lq
 
   // Results taken for the late port. An LR result of the ordering unit always
   // belongs to the LQ head, and it never meets miss data in the same cycle.
-  assign late_lr   = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LR);
-  assign late_load = late_lr || (fill_wb != '0);
-  assign late_idx  = late_req_i.valid ? head_q.idx : fill_i.id;
+  assign late_lr    = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LR);
+  assign late_split = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LOAD)
+                      && split_q[head_q.idx];
+  assign late_load  = late_lr || late_split || (fill_wb != '0);
+  assign late_idx   = late_req_i.valid ? head_q.idx : fill_i.id;
 
   hw_lsu_lq_search #(
       .MemModel(MemModel)
@@ -377,12 +381,14 @@ module hw_lsu_lq
       .sq_head_i     (sq_head_i),
       .st_search_i   (st_search_i),
       .l2_i          (l2_i),
+      .l2_half_i     (l2_half_i),
       .l2_wait_i     (l2_wait_i),
       .park_i        (park),
       .l3_park_i     (l3_park_i),
       .l3_fwd_i      (l3_fwd_i),
       .l4_i          (l4_i),
       .late_i        (late_load),
+      .late_split_i  (late_split),
       .late_idx_i    (late_idx),
       .inv_valid_i   (inv_valid_i),
       .inv_line_i    (inv_line_i),
@@ -394,9 +400,11 @@ module hw_lsu_lq
   // Wake and replay
   // ===========================================================================
 
-  entry_vec_t wake;
-  entry_vec_t candidate;
-  entry_vec_t replay_pick;
+  entry_vec_t                wake;
+  logic       [LD_PIPES-1:0] park_wake;
+  ld_l4_t     [LD_PIPES-1:0] l4_wake;
+  entry_vec_t                candidate;
+  entry_vec_t                replay_pick;
 
   hw_lsu_lq_wake u_wake (
       .clk_i          (clk_i),
@@ -412,6 +420,7 @@ module hw_lsu_lq
       .sq_tail_i      (sq_tail_q),
       .blocked_i      (blocked_q),
       .owed_i         (owed_q),
+      .l4_i           (l4_i),
       .sq_head_i      (sq_head_i),
       .sq_view_i      (sq_view_i),
       .csb_valid_i    (csb_valid_i),
@@ -420,8 +429,16 @@ module hw_lsu_lq
       .mshr_free_i    (mshr_free_i),
       .l1d_online_i   (l1d_online_i),
       .wake_o         (wake),
+      .park_wake_o    (park_wake),
       .barrier_o      (barrier_o)
   );
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      l4_wake[p]          = l4_i[p];
+      l4_wake[p].wake_now = l4_i[p].wake_now || park_wake[p];
+    end
+  end
 
   // A load killed in its select cycle is still replayed, and the pipe drops it
   // at L0 by the flush of the cycle before. This keeps the flush compare off
@@ -501,7 +518,7 @@ module hw_lsu_lq
         .alloc_i      (alloc_i),
         .ssp_d1_i     (ssp_d1_i),
         .l2_i         (l2_i),
-        .l4_i         (l4_i),
+        .l4_i         (l4_wake),
         .kill_i       (kill[i]),
         .retire_i     (retire[i]),
         .pick_i       (replay_pick[i]),
@@ -620,6 +637,7 @@ module hw_lsu_lq
   `HW_ASSERT_NEVER(a_late_collision, late_req_i.valid && fill_take)
   `HW_ASSERT_ONEHOT0(a_fill_wb_onehot, fill_wb)
   `HW_ASSERT_NEVER(a_late_lr_with_fill, late_lr && (fill_wb != '0))
+  `HW_ASSERT_NEVER(a_late_split_with_fill, late_split && (fill_wb != '0))
   `HW_ASSERT(a_late_lr_at_head, late_lr |-> head_at_rob && searched_q[head_q.idx])
   `HW_ASSERT(a_late_lr_waits, late_lr |-> !done_q[head_q.idx] && (wait_q[head_q.idx] == WAIT_HEAD))
   `HW_ASSERT_NEVER(a_late_fill_unsearched, |(fill_wb & ~searched_q))

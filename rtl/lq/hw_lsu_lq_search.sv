@@ -39,6 +39,7 @@ module hw_lsu_lq_search
     input sq_ptr_t                   sq_head_i,
     input st_search_t [ST_PIPES-1:0] st_search_i,
     input ld_l2_t     [LD_PIPES-1:0] l2_i,
+    input logic       [LD_PIPES-1:0] l2_half_i,
     input logic                      inv_valid_i,
     input line_addr_t                inv_line_i,
 
@@ -51,6 +52,7 @@ module hw_lsu_lq_search
 
     // Result taken for the late port
     input logic    late_i,
+    input logic    late_split_i,
     input lq_idx_t late_idx_i,
 
     // Results
@@ -198,13 +200,14 @@ module hw_lsu_lq_search
     assign inval_squash = inval_hit_o & done_i & load_i;
 
     logic unused_late;
-    assign unused_late = ^{late_i, late_idx_i};
+    assign unused_late = ^{late_i, late_split_i, late_idx_i, l2_half_i};
 
     `HW_ASSERT_NEVER(a_mark_tso, mark_i != '0)
 
   end else begin : g_wmo
     // A marked load is squashed when an older load that overlaps its bytes
-    // executes in L2 or writes a result on the late port
+    // executes in L2 or writes a result on the late port. A split load half
+    // in L2 is compared on its own doubleword and mask.
     entry_vec_t [LD_PIPES-1:0] exec_hit;
     entry_vec_t                late_hit;
     entry_vec_t                late_marked;
@@ -218,7 +221,7 @@ module hw_lsu_lq_search
 
       always_comb begin
         for (int i = 0; i < LQ_DEPTH; i++) begin
-          exec_hit[p][i] = l2_i[p].valid && l2_i[p].translated
+          exec_hit[p][i] = (l2_i[p].valid || l2_half_i[p]) && l2_i[p].translated
                         && valid_i[i] && mark_i[i] && done_i[i] && load_i[i]
                         && (age_i[i] > exec_age)
                         && (dw_i[i] == l2_dw[p])
@@ -227,7 +230,9 @@ module hw_lsu_lq_search
       end
     end
 
-    // Miss data or an LR result, read from the entry of the late load
+    // Miss data or an LR result, read from the entry of the late load. A split
+    // load's entry holds its virtual address, so its result squashes every
+    // younger marked load instead, which is rare and only costs a replay.
     assign late_age = age_i[late_idx_i];
     assign late_dw = dw_i[late_idx_i];
 
@@ -240,8 +245,8 @@ module hw_lsu_lq_search
       for (int i = 0; i < LQ_DEPTH; i++) begin
         late_hit[i] = late_i && valid_i[i] && late_marked[i] && done_i[i] && load_i[i]
                    && (age_i[i] > late_age)
-                   && (dw_i[i] == late_dw)
-                   && overlap(mask_i[i], mask_i[late_idx_i]);
+                   && (late_split_i || ((dw_i[i] == late_dw)
+                                        && overlap(mask_i[i], mask_i[late_idx_i])));
       end
     end
 
@@ -254,7 +259,7 @@ module hw_lsu_lq_search
     end
 
     `HW_ASSERT_NEVER(a_late_dead, late_i && !valid_i[late_idx_i])
-    `HW_ASSERT_NEVER(a_late_unsearched, late_i && !searched_i[late_idx_i])
+    `HW_ASSERT_NEVER(a_late_unsearched, late_i && !late_split_i && !searched_i[late_idx_i])
   end
 
   // ===========================================================================

@@ -23,6 +23,9 @@ module hw_lsu_lq_wake
     input logic     [LQ_DEPTH-1:0]             blocked_i,
     input logic     [LQ_DEPTH-1:0]             owed_i,
 
+    // Passes that park in this cycle
+    input ld_l4_t [LD_PIPES-1:0] l4_i,
+
     // Wake sources
     input sq_ptr_t                  sq_head_i,
     input sq_view_t [ SQ_DEPTH-1:0] sq_view_i,
@@ -33,6 +36,7 @@ module hw_lsu_lq_wake
     input logic                     l1d_online_i,
 
     output logic        [LQ_DEPTH-1:0] wake_o,
+    output logic        [LD_PIPES-1:0] park_wake_o,
     output lq_barrier_t                barrier_o
 );
 
@@ -99,31 +103,50 @@ module hw_lsu_lq_wake
     end
   end
 
+  // Store X is older than the load and still in the SQ
+  function automatic logic store_live(sq_ptr_t wait_sq, sq_ptr_t sq_tail);
+    store_live = sq_valid[wait_sq.idx] && (sq_age(wait_sq, sq_head_i) < sq_age(sq_tail, sq_head_i));
+  endfunction
+
+  function automatic logic wake_cond(ld_wait_e reason, sq_ptr_t wait_sq, csb_idx_t wait_csb,
+                                     sq_ptr_t sq_tail, lq_age_t age, logic blocked, logic owed);
+    unique case (reason)
+      WAIT_DEP:     wake_cond = !(store_live(wait_sq, sq_tail) && !sq_resolved[wait_sq.idx]);
+      WAIT_ADDR:    wake_cond = st_addr_pulse_i;
+      WAIT_DATA:    wake_cond = !(store_live(wait_sq, sq_tail) && !sq_data_valid[wait_sq.idx]);
+      WAIT_SQ:      wake_cond = !store_live(wait_sq, sq_tail);
+      WAIT_CSB:     wake_cond = !csb_valid_i[wait_csb];
+      WAIT_BARRIER: wake_cond = !barrier_q.valid || (age < barrier_age);
+      WAIT_TLB:     wake_cond = dtlb_refill_i;
+      WAIT_MSHR:    wake_cond = mshr_free_i || (blocked && !owed && l1d_online_i);
+      default:      wake_cond = 1'b0;
+    endcase
+  endfunction
+
   // Every condition is a level. One that is met while the load parks wakes it
   // in the next cycle.
-  for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_entry
-    sq_idx_t store_idx;
-    logic    store_live;
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      wake_o[i] = wake_cond(
+          wait_i[i], wait_sq_i[i], wait_csb_i[i], sq_tail_i[i], age_i[i], blocked_i[i], owed_i[i]
+      );
+    end
+  end
 
-    assign store_idx = wait_sq_i[i].idx;
-    assign store_live = sq_valid[store_idx] && (sq_age(
-        wait_sq_i[i], sq_head_i
-    ) < sq_age(
-        sq_tail_i[i], sq_head_i
-    ));
-
-    always_comb begin
-      unique case (wait_i[i])
-        WAIT_DEP:     wake_o[i] = !(store_live && !sq_resolved[store_idx]);
-        WAIT_ADDR:    wake_o[i] = st_addr_pulse_i;
-        WAIT_DATA:    wake_o[i] = !(store_live && !sq_data_valid[store_idx]);
-        WAIT_SQ:      wake_o[i] = !store_live;
-        WAIT_CSB:     wake_o[i] = !csb_valid_i[wait_csb_i[i]];
-        WAIT_BARRIER: wake_o[i] = !barrier_q.valid || (age_i[i] < barrier_age);
-        WAIT_TLB:     wake_o[i] = dtlb_refill_i;
-        WAIT_MSHR:    wake_o[i] = mshr_free_i || (blocked_i[i] && !owed_i[i] && l1d_online_i);
-        default:      wake_o[i] = 1'b0;
-      endcase
+  // The same test on each L4 outcome lets a park on a condition that already
+  // holds set ready at once. It ends in the entry's ready flop, so the pick
+  // still starts from flops.
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      park_wake_o[p] = wake_cond(
+          l4_i[p].wait_reason,
+          l4_i[p].wait_sq,
+          l4_i[p].wait_csb,
+          sq_tail_i[l4_i[p].lq_ptr.idx],
+          lq_age(l4_i[p].lq_ptr, head_i),
+          blocked_i[l4_i[p].lq_ptr.idx],
+          owed_i[l4_i[p].lq_ptr.idx]
+      );
     end
   end
 

@@ -48,6 +48,7 @@ module hw_lsu_ld_pipe
   output fwd_req_t     fwd_req_o,
   output csb_search1_t csb_search_o,
   output ld_l2_t       l2_o,
+  output logic         l2_half_o,
   input  fwd_result_t  fwd_result_i,
 
   // Invalidation and store address events
@@ -405,6 +406,10 @@ module hw_lsu_ld_pipe
   assign l2_o.ppn        = l2_q.page[PPN_W-1:0];
   assign l2_o.offset     = l2_q.offset;
   assign l2_o.mask       = l2_mask_q;
+
+  // A split load half shows its address on l2_o with the valid low, for the
+  // marked-load compare only
+  assign l2_half_o = l2_valid_q && l2_q.half;
 
   // Invalidation of the load's line
   assign l2_line  = {l2_q.page[PPN_W-1:0], l2_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};

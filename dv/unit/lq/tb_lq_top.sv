@@ -44,6 +44,7 @@ module tb_lq_top
       .owed_o         (u_if.owed),
       .barrier_o      (u_if.barrier),
       .l2_i           (u_if.l2),
+      .l2_half_i      ('0),
       .l2_wait_i      (u_if.l2_wait),
       .l3_park_i      (u_if.l3_park),
       .l3_fwd_i       (u_if.l3_fwd),

@@ -241,59 +241,56 @@ Each entry below is one known issue, with its reason.
 1. Loads and stores that cross a doubleword run only at the ROB head, one at
    a time, after the store buffers drain (loads) or the SQ holds no committed
    store (stores). No test crosses a page, faults in a second half or makes
-   the CSB take only the first half of a split store (DR-16, DR-26, DR-27),
-   and the halves of a split load are not compared with the RVWMO marked
-   loads. The reference model translates only the first byte of an access,
-   so it cannot check a page crossing. If the first page faults when it is
-   translated again at the head, the second half has already read the L1D.
-2. A load parked on a condition that already holds is replayed three cycles
-   after its park, where the specification gives two. The unit test
-   `lq/wake_level_latency` fails on both builds for this reason and is
-   listed in `dv/tests/known_issues.txt`.
-3. The replay request (`replay_valid_o`, `replay_rob_id_o`) is decided in S3
+   the CSB take only the first half of a split store (DR-16, DR-26, DR-27).
+   The late-port result of a split load squashes every younger RVWMO marked
+   load, not only those it overlaps. The reference model translates only the
+   first byte of an access, so it cannot check a page crossing. If the first
+   page faults when it is translated again at the head, the second half has
+   already read the L1D.
+2. The replay request (`replay_valid_o`, `replay_rob_id_o`) is decided in S3
    from that cycle's L1D response and flush, so it leaves the block through
    logic from input ports. Its timing has not been measured, because the
    synthesis figures above come from the previous release's RTL. The same
    holds for the barrier compare in L0, the wider RVWMO marked-load compare,
    the training read on idle SSIT copies and the split-access muxes.
-4. The design has about 505,000 cells against the plan's 200,000, and the
+3. The design has about 505,000 cells against the plan's 200,000, and the
    LQ, CSB and SQ were not reduced in this release (see Synthesis). Layout
    has not been run and `make pnr` does not exist yet.
-5. On the previous release's RTL the RVWMO build misses setup at the WC
+4. On the previous release's RTL the RVWMO build misses setup at the WC
    corner by 124.8 ps at 32 endpoints, and RVTSO meets it by 1.7 ps, on the
    paths from `rob_head_id_i` into the LQ squash register. The squash select
    of this release is built differently (S3 drop) and has not been timed.
-6. Reset recovery and removal are timed only after the flow buffers the reset
+5. Reset recovery and removal are timed only after the flow buffers the reset
    net, and no layout has been run.
-7. Some CSB hold-back rules cannot be isolated at the ports: the drain
+6. Some CSB hold-back rules cannot be isolated at the ports: the drain
    request of a head operation and the rule for fewer than two free entries.
    The testbench L1D never returns the done responses of one line out of
    order, so the CSB assertion on that order is never triggered, and no test
    reaches the case that the four-cycle reuse delay of a freed entry covers
    (CSB-5). The 80-cycle bound is measured from a store's retirement, with 4
    cycles of slack.
-8. The write-miss stream tests see no write miss at the write port, because
+7. The write-miss stream tests see no write miss at the write port, because
    the store pipes' prefetches hide them. An L1D that drops the prefetch hint
    would give the RVTSO build far less than target 2 on a missing stream.
-9. A load that waits on the younger store of its set is counted as a false
+8. A load that waits on the younger store of its set is counted as a false
    wait even when the older store of the set aliased it, as the definition
    of a false wait gives. The count misses a wait whose store's SQ entry is
    reused before the load's next pass reaches L2.
-10. A violation candidate that a flush kills in S3 is dropped with its
-    store-set training.
-11. The litmus tests use doubleword accesses, AMOSWAP and LR only, with no
+9. A violation candidate that a flush kills in S3 is dropped with its
+   store-set training.
+10. The litmus tests use doubleword accesses, AMOSWAP and LR only, with no
     SC, fault or same-address pair in one hart, and the memory model
     performs writes in acceptance order. Under RVWMO the relaxed outcomes of
     LB, IRIW and 2+2W were not seen, because stores reach the L1D only after
     retirement.
-12. The Spike traces run on one hart with no invalidation, forced SC failure
+11. The Spike traces run on one hart with no invalidation, forced SC failure
     or flush of a reservation, so they never show a failing SC.
-13. The SQ and LQ unit testbenches record where the specification leaves an
+12. The SQ and LQ unit testbenches record where the specification leaves an
     output open, and accept either reading there (comments in
     `dv/unit/sq` and `dv/unit/lq`).
-14. Coverage, SymbiYosys proofs and layout are not built. The Murphi models
+13. Coverage, SymbiYosys proofs and layout are not built. The Murphi models
     were not rerun for this release and do not model the CSB hold-back.
-15. `.ci/run` took 23 minutes 19 seconds on the 8-core machine it was
+14. `.ci/run` took 23 minutes 19 seconds on the 8-core machine it was
     measured on, against the ten-minute aim. The mutant builds take about 12
     minutes and `make test` about 10, of which the litmus testbench, which
     compiles two LSU instances, is the longest build. Row M6 of the mutant
