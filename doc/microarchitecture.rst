@@ -314,10 +314,10 @@ Operation    valid, op, AMO function, size, unsigned, ``aq``, ``rl``, fence
              bits, ROB id, destination tag, SSIT index, barrier
 Order        ``sq_tail`` recorded in D0, dependence pointer and valid from D1
 Address      page, page offset, byte mask, translated
-State        wait reason (``ld_wait_e``), waited-for SQ or CSB entry, ready,
-             in pipe, done, search-finished, blocked
-Result       exception, cause, split
-Forwarding   forwarding store pointer and valid
+State        wait reason (``ld_wait_e``), ready, in pipe, done,
+             search-finished, blocked
+Result       exception, split, forwarding valid
+Link         waited-for SQ or CSB entry, fault cause or forwarding store
 Invalidation drop flag, RVWMO mark
 ============ =================================================================
 
@@ -328,6 +328,11 @@ replay therefore needs no other copy of the address, and a fault is reported
 with its virtual address. A split load is never marked translated and keeps
 its virtual address from L4 as well (Section 9.6). The blocked flag records
 that the last pass found the index owed or the L1D offline in L1.
+
+The link field is written by every L4 outcome. A parked load needs only the
+SQ or CSB entry that it waits for, or its cause when it faulted, and a done
+load only its forwarding store, so one 7-bit field serves all three. The LQ
+chooses the value once per pipe before it reaches the entries.
 
 4.3 Store queue entry
 ---------------------

@@ -68,8 +68,11 @@ class tb_lq_split_tests extends tb_review_tests;
 
       // Bytes 4 to 7 of S are bytes 0 to 3 of the doubleword at x
       if (split.value[63:32] == new_value[31:0] && ld.value == old_value) begin
-        tb_error($sformatf("split load returned the new bytes %h and the younger load the old value %h",
-                           split.value[63:32], ld.value));
+        tb_error($sformatf(
+                 "split load returned the new bytes %h and the younger load the old value %h",
+                 split.value[63:32],
+                 ld.value
+                 ));
       end
     end
     finish_program();

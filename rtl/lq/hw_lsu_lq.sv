@@ -80,6 +80,19 @@ module hw_lsu_lq
     entry_ptr.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
   endfunction
 
+  // Live entries no older (or, when strict, younger) than a pointer. They lie
+  // in the ring from the pointer up to the head, so each pointer is decoded
+  // once and every entry takes one gate instead of an age subtract and compare.
+  function automatic entry_vec_t ring_from(lq_ptr_t ptr, lq_ptr_t head, logic strict);
+    entry_vec_t from_ptr;
+    entry_vec_t from_head;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      from_ptr[i]  = strict ? (lq_idx_t'(i) > ptr.idx) : (lq_idx_t'(i) >= ptr.idx);
+      from_head[i] = lq_idx_t'(i) >= head.idx;
+    end
+    ring_from = (ptr.wrap == head.wrap) ? (from_ptr | ~from_head) : (from_ptr & ~from_head);
+  endfunction
+
   // ===========================================================================
   // Entry state
   // ===========================================================================
@@ -115,6 +128,7 @@ module hw_lsu_lq
   vpn_t       [LQ_DEPTH-1:0]      page_q;
   page_ofs_t  [LQ_DEPTH-1:0]      offset_q;
   byte_mask_t [LQ_DEPTH-1:0]      mask_q;
+  sq_ptr_t    [LQ_DEPTH-1:0]      link_q;
   exc_cause_e [LQ_DEPTH-1:0]      cause_q;
   sq_ptr_t    [LQ_DEPTH-1:0]      wait_sq_q;
   csb_idx_t   [LQ_DEPTH-1:0]      wait_csb_q;
@@ -129,7 +143,6 @@ module hw_lsu_lq
   lq_ptr_t                        tail_q;
   lq_ptr_t                        tail_d;
   lq_age_t                        count;
-  lq_age_t    [LQ_DEPTH-1:0]      age;
   logic       [         2:0]      alloc_cnt;
   entry_vec_t                     retire;
   entry_vec_t                     head_vec;
@@ -155,10 +168,8 @@ module hw_lsu_lq
   assign head_o  = head_q;
   assign tail_o  = tail_q;
 
-  // Age of every index relative to the head, meaningful for live entries
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      age[i]      = lq_age(entry_ptr(lq_idx_t'(i), head_q), head_q);
       head_vec[i] = lq_idx_t'(i) == head_q.idx;
     end
   end
@@ -342,58 +353,77 @@ module hw_lsu_lq
     end
   end
 
+  // Age order of the entries against each searching pointer
+  entry_vec_t [ST_PIPES-1:0] store_younger;
+  entry_vec_t [LD_PIPES-1:0] exec_younger;
+  entry_vec_t                late_younger;
+  entry_vec_t                barrier_younger;
+
+  always_comb begin
+    for (int q = 0; q < ST_PIPES; q++) begin
+      store_younger[q] = ring_from(st_search_i[q].lq_tail, head_q, 1'b0);
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      exec_younger[p] = ring_from(l2_i[p].lq_ptr, head_q, 1'b1);
+    end
+    late_younger    = ring_from(entry_ptr(late_idx, head_q), head_q, 1'b1);
+    barrier_younger = ring_from(barrier_o.lq_ptr, head_q, 1'b0);
+  end
+
   // Only the LQ head can be the operation at the ROB head
   assign head_at_rob = valid_q[head_q.idx] && (rob_id_q[head_q.idx] == rob_head_id_i);
-  assign rob_head    = head_at_rob ? head_vec : '0;
+  assign rob_head = head_at_rob ? head_vec : '0;
 
   // Results taken for the late port. An LR result of the ordering unit always
   // belongs to the LQ head, and it never meets miss data in the same cycle.
-  assign late_lr    = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LR);
+  assign late_lr = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LR);
   assign late_split = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LOAD)
                       && split_q[head_q.idx];
-  assign late_load  = late_lr || late_split || (fill_wb != '0);
-  assign late_idx   = late_req_i.valid ? head_q.idx : fill_i.id;
+  assign late_load = late_lr || late_split || (fill_wb != '0);
+  assign late_idx = late_req_i.valid ? head_q.idx : fill_i.id;
 
   hw_lsu_lq_search #(
       .MemModel(MemModel)
   ) u_search (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .head_i        (head_q),
-      .age_i         (age),
-      .valid_i       (valid_q),
-      .searched_i    (searched_q),
-      .load_i        (load_vec),
-      .split_i       (split_q),
-      .done_i        (done_q | done_now),
-      .mark_i        (mark_q),
-      .retire_i      (retire),
-      .rob_head_i    (rob_head),
-      .dw_i          (entry_dw),
-      .mask_i        (mask_q),
-      .fwd_valid_i   (fwd_valid_q),
-      .fwd_sq_i      (fwd_sq_q),
-      .rob_id_i      (rob_id_q),
-      .ssit_idx_i    (ssit_idx_q),
-      .rob_head_id_i (rob_head_id_i),
-      .flush_valid_i (flush_valid_i),
-      .flush_rob_id_i(flush_rob_id_i),
-      .sq_head_i     (sq_head_i),
-      .st_search_i   (st_search_i),
-      .l2_i          (l2_i),
-      .l2_half_i     (l2_half_i),
-      .l2_wait_i     (l2_wait_i),
-      .park_i        (park),
-      .l3_park_i     (l3_park_i),
-      .l3_fwd_i      (l3_fwd_i),
-      .l4_i          (l4_i),
-      .late_i        (late_load),
-      .late_split_i  (late_split),
-      .late_idx_i    (late_idx),
-      .inv_valid_i   (inv_valid_i),
-      .inv_line_i    (inv_line_i),
-      .inval_hit_o   (inval_hit),
-      .squash_o      (squash_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .head_i         (head_q),
+      .store_younger_i(store_younger),
+      .exec_younger_i (exec_younger),
+      .late_younger_i (late_younger),
+      .valid_i        (valid_q),
+      .searched_i     (searched_q),
+      .load_i         (load_vec),
+      .split_i        (split_q),
+      .done_i         (done_q | done_now),
+      .mark_i         (mark_q),
+      .retire_i       (retire),
+      .rob_head_i     (rob_head),
+      .dw_i           (entry_dw),
+      .mask_i         (mask_q),
+      .fwd_valid_i    (fwd_valid_q),
+      .fwd_sq_i       (fwd_sq_q),
+      .rob_id_i       (rob_id_q),
+      .ssit_idx_i     (ssit_idx_q),
+      .rob_head_id_i  (rob_head_id_i),
+      .flush_valid_i  (flush_valid_i),
+      .flush_rob_id_i (flush_rob_id_i),
+      .sq_head_i      (sq_head_i),
+      .st_search_i    (st_search_i),
+      .l2_i           (l2_i),
+      .l2_half_i      (l2_half_i),
+      .l2_wait_i      (l2_wait_i),
+      .park_i         (park),
+      .l3_park_i      (l3_park_i),
+      .l3_fwd_i       (l3_fwd_i),
+      .l4_i           (l4_i),
+      .late_i         (late_load),
+      .late_split_i   (late_split),
+      .late_idx_i     (late_idx),
+      .inv_valid_i    (inv_valid_i),
+      .inv_line_i     (inv_line_i),
+      .inval_hit_o    (inval_hit),
+      .squash_o       (squash_o)
   );
 
   // ===========================================================================
@@ -402,41 +432,50 @@ module hw_lsu_lq
 
   entry_vec_t                wake;
   logic       [LD_PIPES-1:0] park_wake;
-  ld_l4_t     [LD_PIPES-1:0] l4_wake;
+  ld_l4_t     [LD_PIPES-1:0] l4_entry;
   entry_vec_t                candidate;
   entry_vec_t                replay_pick;
 
   hw_lsu_lq_wake u_wake (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .head_i         (head_q),
-      .age_i          (age),
-      .valid_i        (valid_q),
-      .done_i         (done_q),
-      .barrier_i      (barrier_q),
-      .wait_i         (wait_q),
-      .wait_sq_i      (wait_sq_q),
-      .wait_csb_i     (wait_csb_q),
-      .sq_tail_i      (sq_tail_q),
-      .blocked_i      (blocked_q),
-      .owed_i         (owed_q),
-      .l4_i           (l4_i),
-      .sq_head_i      (sq_head_i),
-      .sq_view_i      (sq_view_i),
-      .csb_valid_i    (csb_valid_i),
-      .st_addr_pulse_i(st_addr_pulse_i),
-      .dtlb_refill_i  (dtlb_refill_i),
-      .mshr_free_i    (mshr_free_i),
-      .l1d_online_i   (l1d_online_i),
-      .wake_o         (wake),
-      .park_wake_o    (park_wake),
-      .barrier_o      (barrier_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .head_i           (head_q),
+      .barrier_younger_i(barrier_younger),
+      .valid_i          (valid_q),
+      .done_i           (done_q),
+      .barrier_i        (barrier_q),
+      .wait_i           (wait_q),
+      .wait_sq_i        (wait_sq_q),
+      .wait_csb_i       (wait_csb_q),
+      .sq_tail_i        (sq_tail_q),
+      .blocked_i        (blocked_q),
+      .owed_i           (owed_q),
+      .l4_i             (l4_i),
+      .sq_head_i        (sq_head_i),
+      .sq_view_i        (sq_view_i),
+      .csb_valid_i      (csb_valid_i),
+      .st_addr_pulse_i  (st_addr_pulse_i),
+      .dtlb_refill_i    (dtlb_refill_i),
+      .mshr_free_i      (mshr_free_i),
+      .l1d_online_i     (l1d_online_i),
+      .wake_o           (wake),
+      .park_wake_o      (park_wake),
+      .barrier_o        (barrier_o)
   );
 
+  // Outcome as the entries take it. The entry keeps one link field, so the
+  // field that the outcome needs is chosen here once per pipe.
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      l4_wake[p]          = l4_i[p];
-      l4_wake[p].wake_now = l4_i[p].wake_now || park_wake[p];
+      l4_entry[p]          = l4_i[p];
+      l4_entry[p].wake_now = l4_i[p].wake_now || park_wake[p];
+      if (l4_i[p].done) begin
+        l4_entry[p].wait_sq = l4_i[p].fwd_sq;
+      end else if (l4_i[p].exc) begin
+        l4_entry[p].wait_sq = '{wrap: 1'b0, idx: sq_idx_t'(l4_i[p].cause)};
+      end else if (l4_i[p].wait_reason == WAIT_CSB) begin
+        l4_entry[p].wait_sq = '{wrap: 1'b0, idx: sq_idx_t'(l4_i[p].wait_csb)};
+      end
     end
   end
 
@@ -505,6 +544,34 @@ module hw_lsu_lq
   assign late_wb_o       = late_wb_q;
 
   // ===========================================================================
+  // Allocation lanes
+  // ===========================================================================
+
+  // The entries of one dispatch group follow the tail without a gap, so no
+  // two of its slots share an index modulo the dispatch width. Each slot is
+  // steered once to the lane of its index, and every entry reads its own lane.
+  localparam int unsigned LANES = DISP_WIDTH;
+  localparam int unsigned LANE_W = $clog2(LANES);
+
+  disp_alloc_t [LANES-1:0]            alloc_lane;
+  ssp_d1_t     [LANES-1:0]            d1_lane;
+  logic        [LANES-1:0][LANES-1:0] alloc_to_lane;
+  logic        [LANES-1:0][LANES-1:0] d1_to_lane;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      alloc_lane[l] = '0;
+      d1_lane[l]    = '0;
+      for (int s = 0; s < DISP_WIDTH; s++) begin
+        alloc_to_lane[l][s] = alloc_i[s].lq_we && (alloc_i[s].lq_ptr.idx[LANE_W-1:0] == LANE_W'(l));
+        d1_to_lane[l][s] = ssp_d1_i[s].lq_we && (ssp_d1_i[s].lq_ptr.idx[LANE_W-1:0] == LANE_W'(l));
+        alloc_lane[l] |= alloc_to_lane[l][s] ? alloc_i[s] : '0;
+        d1_lane[l] |= d1_to_lane[l][s] ? ssp_d1_i[s] : '0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Entries
   // ===========================================================================
 
@@ -515,10 +582,10 @@ module hw_lsu_lq
     ) u_entry (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .alloc_i      (alloc_i),
-        .ssp_d1_i     (ssp_d1_i),
+        .alloc_i      (alloc_lane[i%LANES]),
+        .ssp_d1_i     (d1_lane[i%LANES]),
         .l2_i         (l2_i),
-        .l4_i         (l4_wake),
+        .l4_i         (l4_entry),
         .kill_i       (kill[i]),
         .retire_i     (retire[i]),
         .pick_i       (replay_pick[i]),
@@ -561,11 +628,19 @@ module hw_lsu_lq
         .page_o       (page_q[i]),
         .offset_o     (offset_q[i]),
         .mask_o       (mask_q[i]),
-        .cause_o      (cause_q[i]),
-        .wait_sq_o    (wait_sq_q[i]),
-        .wait_csb_o   (wait_csb_q[i]),
-        .fwd_sq_o     (fwd_sq_q[i])
+        .link_o       (link_q[i])
     );
+  end
+
+  // A parked load's link holds the SQ or CSB entry it waits for, or its
+  // fault cause, and a finished load's link its forwarding store
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      wait_sq_q[i]  = link_q[i];
+      wait_csb_q[i] = link_q[i].idx[CSB_IDX_W-1:0];
+      fwd_sq_q[i]   = link_q[i];
+      cause_q[i]    = exc_cause_e'(link_q[i].idx[3:0]);
+    end
   end
 
   // ===========================================================================
@@ -622,7 +697,7 @@ module hw_lsu_lq
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      window[i] = age[i] < count;
+      window[i] = lq_age(entry_ptr(lq_idx_t'(i), head_q), head_q) < count;
     end
   end
 `endif
@@ -644,6 +719,11 @@ module hw_lsu_lq
   `HW_ASSERT_KNOWN(a_late_known, late_wb_valid_o)
   `HW_ASSERT_KNOWN(a_fill_ready_known, fill_ready_o)
   `HW_ASSERT_NEVER(a_retire_width, retire_cnt_i > 3'(LD_RETIRE_W))
+
+  for (genvar l = 0; l < LANES; l++) begin : g_assert_lane
+    `HW_ASSERT_ONEHOT0(a_alloc_lane, alloc_to_lane[l])
+    `HW_ASSERT_ONEHOT0(a_d1_lane, d1_to_lane[l])
+  end
 
   `HW_COVER(c_two_replays, replay_o[0].valid && replay_o[1].valid)
   `HW_COVER(c_walkback, walkback_q && walkback_any[0])

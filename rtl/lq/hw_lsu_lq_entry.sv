@@ -13,11 +13,12 @@ module hw_lsu_lq_entry
     input logic clk_i,
     input logic rst_ni,
 
-    // Broadcast updates, decoded against Index
-    input disp_alloc_t [DISP_WIDTH-1:0] alloc_i,
-    input ssp_d1_t     [DISP_WIDTH-1:0] ssp_d1_i,
-    input ld_l2_t      [  LD_PIPES-1:0] l2_i,
-    input ld_l4_t      [  LD_PIPES-1:0] l4_i,
+    // Broadcast updates, decoded against Index. Allocation comes on the lane
+    // of the entry's index modulo the dispatch width.
+    input disp_alloc_t                alloc_i,
+    input ssp_d1_t                    ssp_d1_i,
+    input ld_l2_t      [LD_PIPES-1:0] l2_i,
+    input ld_l4_t      [LD_PIPES-1:0] l4_i,
 
     // Events for this entry
     input  logic kill_i,
@@ -66,14 +67,10 @@ module hw_lsu_lq_entry
     output vpn_t             page_o,
     output page_ofs_t        offset_o,
     output byte_mask_t       mask_o,
-    output exc_cause_e       cause_o,
-    output sq_ptr_t          wait_sq_o,
-    output csb_idx_t         wait_csb_o,
-    output sq_ptr_t          fwd_sq_o
+    output sq_ptr_t          link_o
 );
 
   localparam logic TSO = (MemModel == MM_RVTSO);
-  localparam int unsigned SLOT_W = $clog2(DISP_WIDTH);
   localparam int unsigned PIPE_W = $clog2(LD_PIPES);
 
   function automatic logic is_barrier(mem_op_e op, logic aq, logic succ_read, logic fence_tso);
@@ -109,40 +106,34 @@ module hw_lsu_lq_entry
   vpn_t                    page_q;
   page_ofs_t               offset_q;
   byte_mask_t              mask_q;
-  exc_cause_e              cause_q;
-  sq_ptr_t                 wait_sq_q;
-  csb_idx_t                wait_csb_q;
-  sq_ptr_t                 fwd_sq_q;
+  sq_ptr_t                 link_q;
 
   // ===========================================================================
   // Port decode
   // ===========================================================================
 
   logic                    alloc_hit;
-  logic       [SLOT_W-1:0] alloc_slot;
   logic                    d1_hit;
-  logic       [SLOT_W-1:0] d1_slot;
   logic                    l2_hit;
   logic       [PIPE_W-1:0] l2_pipe;
   logic                    l4_hit;
   logic       [PIPE_W-1:0] l4_pipe;
 
-  always_comb begin
-    alloc_hit  = 1'b0;
-    alloc_slot = '0;
-    d1_hit     = 1'b0;
-    d1_slot    = '0;
-    for (int s = 0; s < DISP_WIDTH; s++) begin
-      if (alloc_i[s].lq_we && (alloc_i[s].lq_ptr.idx == lq_idx_t'(Index))) begin
-        alloc_hit  = 1'b1;
-        alloc_slot = SLOT_W'(s);
-      end
-      if (ssp_d1_i[s].lq_we && (ssp_d1_i[s].lq_ptr.idx == lq_idx_t'(Index))) begin
-        d1_hit  = 1'b1;
-        d1_slot = SLOT_W'(s);
-      end
-    end
-  end
+  logic                    unused_store_fields;
+
+  assign alloc_hit = alloc_i.lq_we && (alloc_i.lq_ptr.idx == lq_idx_t'(Index));
+  assign d1_hit = ssp_d1_i.lq_we && (ssp_d1_i.lq_ptr.idx == lq_idx_t'(Index));
+
+  // Slot fields of the SQ and the predictor
+  assign unused_store_fields = ^{
+    alloc_i.sq_we,
+    alloc_i.sq_ptr,
+    alloc_i.lq_tail,
+    ssp_d1_i.sq_we,
+    ssp_d1_i.sq_ptr,
+    ssp_d1_i.pred_valid,
+    ssp_d1_i.pred_sq
+  };
 
   always_comb begin
     l2_hit  = 1'b0;
@@ -242,7 +233,7 @@ module hw_lsu_lq_entry
 
     // Store-set dependence
     if (d1_hit) begin
-      dep_valid_d = ssp_d1_i[d1_slot].dep_valid;
+      dep_valid_d = ssp_d1_i.dep_valid;
     end
 
     // Address at the end of L2. An owed bit or an offline L1D seen in L0 or
@@ -337,7 +328,7 @@ module hw_lsu_lq_entry
       fwd_valid_d  = 1'b0;
       dep_valid_d  = 1'b0;
       blocked_d    = 1'b0;
-      wait_d       = is_head_op(alloc_i[alloc_slot].slot.op) ? WAIT_HEAD : WAIT_NONE;
+      wait_d       = is_head_op(alloc_i.slot.op) ? WAIT_HEAD : WAIT_NONE;
     end
   end
 
@@ -396,29 +387,26 @@ module hw_lsu_lq_entry
   // Fields are masked by the control bits until written and are not reset
   always_ff @(posedge clk_i) begin
     if (alloc_hit) begin
-      op_q <= alloc_i[alloc_slot].slot.op;
-      amo_q <= alloc_i[alloc_slot].slot.amo;
-      size_q <= alloc_i[alloc_slot].slot.size;
-      is_unsigned_q <= alloc_i[alloc_slot].slot.is_unsigned;
-      aq_q <= alloc_i[alloc_slot].slot.aq;
-      rl_q <= alloc_i[alloc_slot].slot.rl;
-      fence_pred_q <= alloc_i[alloc_slot].slot.fence_pred;
-      fence_succ_q <= alloc_i[alloc_slot].slot.fence_succ;
-      fence_tso_q <= alloc_i[alloc_slot].slot.fence_tso;
-      rob_id_q <= alloc_i[alloc_slot].slot.rob_id;
-      pdst_q <= alloc_i[alloc_slot].slot.pdst;
-      ssit_idx_q <= alloc_i[alloc_slot].ssit_idx;
-      sq_tail_q <= alloc_i[alloc_slot].sq_tail;
+      op_q <= alloc_i.slot.op;
+      amo_q <= alloc_i.slot.amo;
+      size_q <= alloc_i.slot.size;
+      is_unsigned_q <= alloc_i.slot.is_unsigned;
+      aq_q <= alloc_i.slot.aq;
+      rl_q <= alloc_i.slot.rl;
+      fence_pred_q <= alloc_i.slot.fence_pred;
+      fence_succ_q <= alloc_i.slot.fence_succ;
+      fence_tso_q <= alloc_i.slot.fence_tso;
+      rob_id_q <= alloc_i.slot.rob_id;
+      pdst_q <= alloc_i.slot.pdst;
+      ssit_idx_q <= alloc_i.ssit_idx;
+      sq_tail_q <= alloc_i.sq_tail;
       barrier_q <= is_barrier(
-          alloc_i[alloc_slot].slot.op,
-          alloc_i[alloc_slot].slot.aq,
-          alloc_i[alloc_slot].slot.fence_succ[1],
-          alloc_i[alloc_slot].slot.fence_tso
+          alloc_i.slot.op, alloc_i.slot.aq, alloc_i.slot.fence_succ[1], alloc_i.slot.fence_tso
       );
     end
 
     if (d1_hit) begin
-      dep_sq_q <= ssp_d1_i[d1_slot].dep_sq;
+      dep_sq_q <= ssp_d1_i.dep_sq;
     end
 
     if (l2_hit && l2_i[l2_pipe].translated) begin
@@ -427,14 +415,10 @@ module hw_lsu_lq_entry
       mask_q   <= l2_i[l2_pipe].mask;
     end
 
-    if (l4_park) begin
-      wait_sq_q  <= l4_i[l4_pipe].wait_sq;
-      wait_csb_q <= l4_i[l4_pipe].wait_csb;
-      cause_q    <= l4_i[l4_pipe].cause;
-    end
-
-    if (l4_hit && l4_i[l4_pipe].done) begin
-      fwd_sq_q <= l4_i[l4_pipe].fwd_sq;
+    // Waited-for entry, fault cause or forwarding store of the pass, chosen
+    // per pipe by the LQ
+    if (l4_hit) begin
+      link_q <= l4_i[l4_pipe].wait_sq;
     end
 
     // A pass that was not translated returns its virtual address in tval,
@@ -463,31 +447,23 @@ module hw_lsu_lq_entry
   assign page_o        = page_q;
   assign offset_o      = offset_q;
   assign mask_o        = mask_q;
-  assign cause_o       = cause_q;
-  assign wait_sq_o     = wait_sq_q;
-  assign wait_csb_o    = wait_csb_q;
-  assign fwd_sq_o      = fwd_sq_q;
+  assign link_o        = link_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [DISP_WIDTH-1:0] alloc_match;
-  logic [  LD_PIPES-1:0] l2_match;
-  logic [  LD_PIPES-1:0] l4_match;
+  logic [LD_PIPES-1:0] l2_match;
+  logic [LD_PIPES-1:0] l4_match;
 
   always_comb begin
-    for (int s = 0; s < DISP_WIDTH; s++) begin
-      alloc_match[s] = alloc_i[s].lq_we && (alloc_i[s].lq_ptr.idx == lq_idx_t'(Index));
-    end
     for (int p = 0; p < LD_PIPES; p++) begin
       l2_match[p] = l2_i[p].valid && (l2_i[p].lq_ptr.idx == lq_idx_t'(Index));
       l4_match[p] = l4_i[p].valid && (l4_i[p].lq_ptr.idx == lq_idx_t'(Index));
     end
   end
 
-  `HW_ASSERT_ONEHOT0(a_alloc_once, alloc_match)
   `HW_ASSERT_ONEHOT0(a_l2_once, l2_match)
   `HW_ASSERT_ONEHOT0(a_l4_once, l4_match)
 `endif

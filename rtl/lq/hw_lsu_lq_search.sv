@@ -14,7 +14,9 @@ module hw_lsu_lq_search
 
     // Entry state
     input lq_ptr_t                               head_i,
-    input logic       [LQ_DEPTH-1:0][LQ_IDX_W:0] age_i,
+    input logic       [ST_PIPES-1:0][LQ_DEPTH-1:0] store_younger_i,
+    input logic       [LD_PIPES-1:0][LQ_DEPTH-1:0] exec_younger_i,
+    input logic       [LQ_DEPTH-1:0]             late_younger_i,
     input logic       [LQ_DEPTH-1:0]             valid_i,
     input logic       [LQ_DEPTH-1:0]             searched_i,
     input logic       [LQ_DEPTH-1:0]             load_i,
@@ -156,7 +158,7 @@ module hw_lsu_lq_search
       for (int i = 0; i < LQ_DEPTH; i++) begin
         entry_hit[i] = st_search_i[q].valid && valid_i[i] && searched_i[i] && load_i[i]
                     && !split_i[i] && !park_i[i] && !retire_i[i]
-                    && (age_i[i] >= first_age[q])
+                    && store_younger_i[q][i]
                     && (dw_i[i] == st_search_i[q].dw_addr)
                     && overlap(mask_i[i], st_search_i[q].mask) &&
             !(fwd_valid_i[i] && (fwd_age[i] < sq_age_t'(SQ_DEPTH)) &&
@@ -200,7 +202,9 @@ module hw_lsu_lq_search
     assign inval_squash = inval_hit_o & done_i & load_i;
 
     logic unused_late;
-    assign unused_late = ^{late_i, late_split_i, late_idx_i, l2_half_i};
+    assign unused_late = ^{
+      late_i, late_split_i, late_idx_i, l2_half_i, exec_younger_i, late_younger_i
+    };
 
     `HW_ASSERT_NEVER(a_mark_tso, mark_i != '0)
 
@@ -211,19 +215,14 @@ module hw_lsu_lq_search
     entry_vec_t [LD_PIPES-1:0] exec_hit;
     entry_vec_t                late_hit;
     entry_vec_t                late_marked;
-    lq_age_t                   late_age;
     dw_addr_t                  late_dw;
 
     for (genvar p = 0; p < LD_PIPES; p++) begin : g_exec
-      lq_age_t exec_age;
-
-      assign exec_age = lq_age(l2_i[p].lq_ptr, head_i);
-
       always_comb begin
         for (int i = 0; i < LQ_DEPTH; i++) begin
           exec_hit[p][i] = (l2_i[p].valid || l2_half_i[p]) && l2_i[p].translated
                         && valid_i[i] && mark_i[i] && done_i[i] && load_i[i]
-                        && (age_i[i] > exec_age)
+                        && exec_younger_i[p][i]
                         && (dw_i[i] == l2_dw[p])
                         && overlap(mask_i[i], l2_i[p].mask);
         end
@@ -233,7 +232,6 @@ module hw_lsu_lq_search
     // Miss data or an LR result, read from the entry of the late load. A split
     // load's entry holds its virtual address, so its result squashes every
     // younger marked load instead, which is rare and only costs a replay.
-    assign late_age = age_i[late_idx_i];
     assign late_dw = dw_i[late_idx_i];
 
     // The late result is compared only in the cycle it is taken, so marks set
@@ -244,7 +242,7 @@ module hw_lsu_lq_search
     always_comb begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
         late_hit[i] = late_i && valid_i[i] && late_marked[i] && done_i[i] && load_i[i]
-                   && (age_i[i] > late_age)
+                   && late_younger_i[i]
                    && (late_split_i || ((dw_i[i] == late_dw)
                                         && overlap(mask_i[i], mask_i[late_idx_i])));
       end
@@ -377,10 +375,18 @@ module hw_lsu_lq_search
 
     for (int c = 1; c < CANDS; c++) begin
       cand_d[c].valid           = cand[c].valid;
-      cand_d[c].rob_id          = rob_id_i[cand[c].idx];
       cand_d[c].violation       = cand[c].violation;
-      cand_d[c].train.load_idx  = ssit_idx_i[cand[c].idx];
       cand_d[c].train.store_idx = cand[c].store_idx;
+    end
+
+    // The load in L3 was in L2 one cycle before, and its entry fields were read
+    // then for its L2 candidate. Its entry cannot be reallocated in between,
+    // because a flush blocks allocation in its own cycle and the next.
+    for (int p = 0; p < LD_PIPES; p++) begin
+      cand_d[1+p].rob_id                   = rob_id_i[cand[1+p].idx];
+      cand_d[1+p].train.load_idx           = ssit_idx_i[cand[1+p].idx];
+      cand_d[1+LD_PIPES+p].rob_id          = cand_q[1+p].rob_id;
+      cand_d[1+LD_PIPES+p].train.load_idx  = cand_q[1+p].train.load_idx;
     end
   end
 
@@ -547,6 +553,8 @@ module hw_lsu_lq_search
     `HW_ASSERT(
         a_l3_candidate_pass,
         cand_q[1+p].valid && l3_park_i[p].valid |-> (l3_park_i[p].lq_ptr.idx == cand_idx_q[1+p]))
+    `HW_ASSERT(a_l3_candidate_entry,
+               cand[1+LD_PIPES+p].valid |-> (cand_q[1+p].rob_id == rob_id_i[l3_ptr_q[p].idx]))
     `HW_ASSERT(a_l4_candidate_pass,
                cand_q[1+LD_PIPES+p].valid && l4_i[p].valid
                |-> (l4_i[p].lq_ptr.idx == cand_idx_q[1+LD_PIPES+p]))

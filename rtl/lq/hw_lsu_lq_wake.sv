@@ -11,17 +11,17 @@ module hw_lsu_lq_wake
     input logic rst_ni,
 
     // Entry state
-    input lq_ptr_t                             head_i,
-    input logic     [LQ_DEPTH-1:0][LQ_IDX_W:0] age_i,
-    input logic     [LQ_DEPTH-1:0]             valid_i,
-    input logic     [LQ_DEPTH-1:0]             done_i,
-    input logic     [LQ_DEPTH-1:0]             barrier_i,
-    input ld_wait_e [LQ_DEPTH-1:0]             wait_i,
-    input sq_ptr_t  [LQ_DEPTH-1:0]             wait_sq_i,
-    input csb_idx_t [LQ_DEPTH-1:0]             wait_csb_i,
-    input sq_ptr_t  [LQ_DEPTH-1:0]             sq_tail_i,
-    input logic     [LQ_DEPTH-1:0]             blocked_i,
-    input logic     [LQ_DEPTH-1:0]             owed_i,
+    input lq_ptr_t                 head_i,
+    input logic     [LQ_DEPTH-1:0] barrier_younger_i,
+    input logic     [LQ_DEPTH-1:0] valid_i,
+    input logic     [LQ_DEPTH-1:0] done_i,
+    input logic     [LQ_DEPTH-1:0] barrier_i,
+    input ld_wait_e [LQ_DEPTH-1:0] wait_i,
+    input sq_ptr_t  [LQ_DEPTH-1:0] wait_sq_i,
+    input csb_idx_t [LQ_DEPTH-1:0] wait_csb_i,
+    input sq_ptr_t  [LQ_DEPTH-1:0] sq_tail_i,
+    input logic     [LQ_DEPTH-1:0] blocked_i,
+    input logic     [LQ_DEPTH-1:0] owed_i,
 
     // Passes that park in this cycle
     input ld_l4_t [LD_PIPES-1:0] l4_i,
@@ -109,14 +109,15 @@ module hw_lsu_lq_wake
   endfunction
 
   function automatic logic wake_cond(ld_wait_e reason, sq_ptr_t wait_sq, csb_idx_t wait_csb,
-                                     sq_ptr_t sq_tail, lq_age_t age, logic blocked, logic owed);
+                                     sq_ptr_t sq_tail, logic barrier_older, logic blocked,
+                                     logic owed);
     unique case (reason)
       WAIT_DEP:     wake_cond = !(store_live(wait_sq, sq_tail) && !sq_resolved[wait_sq.idx]);
       WAIT_ADDR:    wake_cond = st_addr_pulse_i;
       WAIT_DATA:    wake_cond = !(store_live(wait_sq, sq_tail) && !sq_data_valid[wait_sq.idx]);
       WAIT_SQ:      wake_cond = !store_live(wait_sq, sq_tail);
       WAIT_CSB:     wake_cond = !csb_valid_i[wait_csb];
-      WAIT_BARRIER: wake_cond = !barrier_q.valid || (age < barrier_age);
+      WAIT_BARRIER: wake_cond = !barrier_q.valid || barrier_older;
       WAIT_TLB:     wake_cond = dtlb_refill_i;
       WAIT_MSHR:    wake_cond = mshr_free_i || (blocked && !owed && l1d_online_i);
       default:      wake_cond = 1'b0;
@@ -128,7 +129,13 @@ module hw_lsu_lq_wake
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
       wake_o[i] = wake_cond(
-          wait_i[i], wait_sq_i[i], wait_csb_i[i], sq_tail_i[i], age_i[i], blocked_i[i], owed_i[i]
+        wait_i[i],
+        wait_sq_i[i],
+        wait_csb_i[i],
+        sq_tail_i[i],
+        !barrier_younger_i[i],
+        blocked_i[i],
+        owed_i[i]
       );
     end
   end
@@ -136,16 +143,19 @@ module hw_lsu_lq_wake
   // The same test on each L4 outcome lets a park on a condition that already
   // holds set ready at once. It ends in the entry's ready flop, so the pick
   // still starts from flops.
+  logic [LD_PIPES-1:0] park_older;
+
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
+      park_older[p] = lq_age(l4_i[p].lq_ptr, head_i) < barrier_age;
       park_wake_o[p] = wake_cond(
-          l4_i[p].wait_reason,
-          l4_i[p].wait_sq,
-          l4_i[p].wait_csb,
-          sq_tail_i[l4_i[p].lq_ptr.idx],
-          lq_age(l4_i[p].lq_ptr, head_i),
-          blocked_i[l4_i[p].lq_ptr.idx],
-          owed_i[l4_i[p].lq_ptr.idx]
+        l4_i[p].wait_reason,
+        l4_i[p].wait_sq,
+        l4_i[p].wait_csb,
+        sq_tail_i[l4_i[p].lq_ptr.idx],
+        park_older[p],
+        blocked_i[l4_i[p].lq_ptr.idx],
+        owed_i[l4_i[p].lq_ptr.idx]
       );
     end
   end
