@@ -329,10 +329,33 @@ with its virtual address. A split load is never marked translated and keeps
 its virtual address from L4 as well (Section 9.6). The blocked flag records
 that the last pass found the index owed or the L1D offline in L1.
 
+Allocation reaches the entries on four lanes, one for each index modulo
+four. The entries of one dispatch group follow the tail without a gap, so no
+two slots of a group share a lane, and each slot is steered to its lane once
+instead of in every entry.
+
 The link field is written by every L4 outcome. A parked load needs only the
 SQ or CSB entry that it waits for, or its cause when it faulted, and a done
 load only its forwarding store, so one 7-bit field serves all three. The LQ
 chooses the value once per pipe before it reaches the entries.
+
+The allocation lanes, the link field, the ring-range age tests of Section 7.1
+and the shared L3 candidate read of Section 7.2 reduce the LQ as given in the
+table below. The figures are Yosys generic cells of the unit alone in the
+RVWMO build, before technology mapping, from ``yosys -m slang -p
+"read_slang -D SYNTHESIS -I rtl/include <files> --top hw_lsu_lq -G
+MemModel=hw_lsu_pkg::MM_RVWMO; synth -top hw_lsu_lq -flatten -noabc; stat"``,
+where the files are ``rtl/hw_lsu_pkg.sv``, ``rtl/lib/hw_onehot_mux.sv``,
+``rtl/pipe/hw_lsu_flush_kill.sv`` and ``rtl/lq/*.sv``. ABC mapping was
+started but stopped unfinished, so the figures do not compare directly with
+the ASAP7 cell counts of the whole block.
+
+================================== ========= =======
+RTL                                Cells     Flops
+================================== ========= =======
+Before the reduction (``ac5cbaf``) 207,925   11,915
+After the reduction                182,526   10,955
+================================== ========= =======
 
 4.3 Store queue entry
 ---------------------
@@ -618,6 +641,11 @@ recorded. Entries that retire in the same cycle are not candidates. S2 does
 not look at the flush, so that the ROB ports stay off the 64-entry pick, and a
 candidate that a flush kills is dropped in S3 (Section 7.2).
 
+The age test needs no subtraction per entry. The store's ``lq_tail`` is
+decoded once into the ring of indices from it up to the LQ head, and an entry
+is no older than the store when its index lies in that ring. The marked-load,
+late-port and barrier tests use the same form.
+
 Only a load that may have taken data can violate. An LR or a split load runs
 only at the ROB head, after every older store has committed, so neither is a
 candidate. A load that will search the SQ again is left out, because its next
@@ -657,6 +685,12 @@ L3 of pipe *p*   the LQ entry in L3 of the    its L4 outcome is neither
                                               older than every matched
                                               store
 ================ ============================ ============================
+
+The load in L3 of a pipe was that pipe's L2 load one cycle earlier, so the
+L3 candidate takes the ROB id and SSIT index registered for the L2
+candidate, and only the LQ and L2 candidates read the entries. The entry
+cannot be reallocated in between, because no entry is allocated in a flush
+cycle or in the cycle after it.
 
 A pipe candidate has not yet recorded its forward in its entry. Each one
 therefore carries the store pipes that it matched, and the SQ age of each

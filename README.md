@@ -253,9 +253,12 @@ Each entry below is one known issue, with its reason.
    synthesis figures above come from the previous release's RTL. The same
    holds for the barrier compare in L0, the wider RVWMO marked-load compare,
    the training read on idle SSIT copies and the split-access muxes.
-3. The design has about 505,000 cells against the plan's 200,000, and the
-   LQ, CSB and SQ were not reduced in this release (see Synthesis). Layout
-   has not been run and `make pnr` does not exist yet.
+3. The design has about 505,000 cells against the plan's 200,000 (see
+   Synthesis). The CSB and SQ were not reduced in this release. The LQ was
+   reduced by 12% in Yosys generic cells of the unit alone
+   (`doc/microarchitecture.rst`, Section 4.2), which the synthesis figures
+   above do not include. Layout has not been run and `make pnr` does not
+   exist yet.
 4. On the previous release's RTL the RVWMO build misses setup at the WC
    corner by 124.8 ps at 32 endpoints, and RVTSO meets it by 1.7 ps, on the
    paths from `rob_head_id_i` into the LQ squash register. The squash select
