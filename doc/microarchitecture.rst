@@ -1101,8 +1101,9 @@ Size                       about 33,000 flops and 200,000 cells, above the
 
 Every feature of this specification is built. The split accesses of Section
 9.6 are covered by the top-level tests ``crossing``, ``model_split_leave``,
-``model_split_wait`` and ``model_split_complete``, none of which crosses a page
-or makes a half fault. The page crossing, the faults of a second half and the
-partial CSB accept of a split store have no test yet. On the RVTSO build the
+``model_split_wait``, ``model_split_complete`` and ``split_load_marks``, none
+of which crosses a page or makes a half fault. The page crossing, the faults
+of a second half and the partial CSB accept of a split store have no test
+yet. On the RVTSO build the
 test ``crossing`` fails in the reference model's write-order check, which
 does not accept the two line writes of one store.
