@@ -128,7 +128,7 @@ make target named in each row. The target tests are also pass criteria of
 | Target 3: loads with a false wait | at most 2% | 0.000% | 0.000% | `make test` (`target3_store_sets`) |
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
-| Tests (top level, unit and litmus) | all pass | 159 pass, 1 known | 159 pass, 1 known | `make test` |
+| Tests (top level, unit and litmus) | all pass | 161 pass | 161 pass | `make test` |
 | Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 34 killed, none waived | | `make mutants` |
 | `.ci/run` on the 8-core machine | ten minutes | 23 min 19 s (lint 34 s, elab 46 s, test 585 s, mutants about 12 min) | | `.ci/run` |
 | Murphi message model | no error | 63,231 states, 2 s | 41,034 states, 1 s | `make model` (not rerun for this release) |
