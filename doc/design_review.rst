@@ -388,3 +388,15 @@ Microarchitecture Specification*.
      - The ordering unit uses the bit for split loads only. Section
        "Operations at the ROB head".
      - ``dv test order_atomic_unsigned``
+   * - DR-31
+     - RVWMO: split load S waits behind a head miss, and a younger load Y of
+       the doubleword of S's second half has written back. Another hart writes
+       that doubleword, and the invalidation marks Y. S then reads the new
+       bytes at the ROB head, but its halves were never compared with the
+       marked loads, so Y retired with the old value.
+     - High
+     - Each half of a split load is compared with the marked loads in L2 on
+       its physical doubleword and byte mask, using the compare of pipe 0.
+       The late-port result of a split load makes every younger marked load
+       a squash candidate. Section "Memory order".
+     - ``dv test split_load_marks``

@@ -319,10 +319,10 @@ Operation    valid, op, AMO function, size, unsigned, ``aq``, ``rl``, fence
              bits, ROB id, destination tag, SSIT index, barrier
 Order        ``sq_tail`` recorded in D0, dependence pointer and valid from D1
 Address      page, page offset, byte mask, translated
-State        wait reason (``ld_wait_e``), waited-for SQ or CSB entry, ready,
-             in pipe, done, search-finished, blocked
-Result       exception, cause, split
-Forwarding   forwarding store pointer and valid
+State        wait reason (``ld_wait_e``), ready, in pipe, done,
+             search-finished, blocked
+Result       exception, split, forwarding valid
+Link         waited-for SQ or CSB entry, fault cause or forwarding store
 Invalidation drop flag, RVWMO mark
 ============ =================================================================
 
@@ -333,6 +333,34 @@ replay therefore needs no other copy of the address, and a fault is reported
 with its virtual address. A split load is never marked translated and keeps
 its virtual address from L4 as well (Section 9.6). The blocked flag records
 that the last pass found the index owed or the L1D offline in L1.
+
+Allocation reaches the entries on four lanes, one for each index modulo
+four. The entries of one dispatch group follow the tail without a gap, so no
+two slots of a group share a lane, and each slot is steered to its lane once
+instead of in every entry.
+
+The link field is written by every L4 outcome. A parked load needs only the
+SQ or CSB entry that it waits for, or its cause when it faulted, and a done
+load only its forwarding store, so one 7-bit field serves all three. The LQ
+chooses the value once per pipe before it reaches the entries.
+
+The allocation lanes, the link field, the ring-range age tests of Section 7.1
+and the shared L3 candidate read of Section 7.2 reduce the LQ as given in the
+table below. The figures are Yosys generic cells of the unit alone in the
+RVWMO build, before technology mapping, from ``yosys -m slang -p
+"read_slang -D SYNTHESIS -I rtl/include <files> --top hw_lsu_lq -G
+MemModel=hw_lsu_pkg::MM_RVWMO; synth -top hw_lsu_lq -flatten -noabc; stat"``,
+where the files are ``rtl/hw_lsu_pkg.sv``, ``rtl/lib/hw_onehot_mux.sv``,
+``rtl/pipe/hw_lsu_flush_kill.sv`` and ``rtl/lq/*.sv``. ABC mapping was
+started but stopped unfinished, so the figures do not compare directly with
+the ASAP7 cell counts of the whole block.
+
+================================== ========= =======
+RTL                                Cells     Flops
+================================== ========= =======
+Before the reduction (``ac5cbaf``) 207,925   11,915
+After the reduction                182,526   10,955
+================================== ========= =======
 
 4.3 Store queue entry
 ---------------------
@@ -663,6 +691,11 @@ recorded. Entries that retire in the same cycle are not candidates. S2 does
 not look at the flush, so that the ROB ports stay off the 64-entry pick, and a
 candidate that a flush kills is dropped in S3 (Section 7.2).
 
+The age test needs no subtraction per entry. The store's ``lq_tail`` is
+decoded once into the ring of indices from it up to the LQ head, and an entry
+is no older than the store when its index lies in that ring. The marked-load,
+late-port and barrier tests use the same form.
+
 Only a load that may have taken data can violate. An LR or a split load runs
 only at the ROB head, after every older store has committed, so neither is a
 candidate. A load that will search the SQ again is left out, because its next
@@ -702,6 +735,12 @@ L3 of pipe *p*   the LQ entry in L3 of the    its L4 outcome is neither
                                               older than every matched
                                               store
 ================ ============================ ============================
+
+The load in L3 of a pipe was that pipe's L2 load one cycle earlier, so the
+L3 candidate takes the ROB id and SSIT index registered for the L2
+candidate, and only the LQ and L2 candidates read the entries. The entry
+cannot be reallocated in between, because no entry is allocated in a flush
+cycle or in the cycle after it.
 
 A pipe candidate has not yet recorded its forward in its entry. Each one
 therefore carries the store pipes that it matched, and the SQ age of each
@@ -770,9 +809,13 @@ Wait reason      Wake condition
 ``WAIT_HEAD``    the ordering unit marks the entry done
 ================ ==============================================================
 
-Every condition except the pulses is a level, evaluated each cycle from
-current state, so a load that parks on a condition that already holds is
-ready in the next cycle.
+Every condition except the pulses is a level, evaluated each cycle from the
+entry's state. The same test is made on each L4 outcome with the wait reason
+and SQ or CSB index of the pass, and it sets the entry's ready flag at the
+end of L4. A load that parks on a condition that already holds is therefore
+ready in the cycle after its L4 and is shown as a replay in the cycle after
+that. The L4 test ends in the ready flop, so the replay pick still starts
+from flops.
 
 8.2 Seen bits and the L4 re-test
 --------------------------------
@@ -904,7 +947,11 @@ address, or writes a result on the late port (miss data or an LR result),
 every younger marked load whose bytes it overlaps becomes a squash candidate.
 That compare uses the physical doubleword address and the byte mask, in the
 same cycle and of the same width as the store violation search, so a load of
-another page never squashes a marked load. A late result is compared only in
+another page never squashes a marked load. Each half of a split load is
+compared in its L2 on its own doubleword and mask. Pipe 0 shows the half's
+address on its L2 port with the valid low and raises ``l2_half_o``, which
+enters only this compare, so the half uses the comparator of the pipe and
+adds no compare to the 64-entry pick. A late result is compared only in
 the cycle it is taken, and it also sees the loads that an invalidation marks
 in that cycle. The head load keeps miss data that arrives with the
 invalidation of its line, and a younger load marked in that cycle must not
@@ -1071,9 +1118,11 @@ exactly once. Only one split store can be committed at a time, because the
 next one waits at the head until the SQ holds no committed store, so one
 register of two physical pages is enough.
 
-The halves of a split load are not compared with the RVWMO marked loads of
-Section 9.2, because they do not run the L2 update of the LQ entry. A younger
-marked load that overlaps a split load is therefore not squashed by it.
+The halves of a split load are compared with the RVWMO marked loads in L2
+(Section 9.2). The LQ entry of a split load keeps its virtual address, so
+its result on the late port cannot be compared by address. That result
+makes every younger marked load a squash candidate instead, which covers a
+load marked between a half's L2 and its miss data at the cost of a replay.
 
 10. Flow control and reset
 ==========================
@@ -1128,9 +1177,9 @@ Size                       about 33,000 flops and 200,000 cells, above the
 
 Every feature of this specification is built. The split accesses of Section
 9.6 are covered by the top-level tests ``crossing``, ``model_split_leave``,
-``model_split_wait``, ``model_split_complete`` and those named ``split_*``,
-``dr16_split_store_page``, ``dr26_split_store_one_free`` and
-``dr27_split_load_no_l1d``. Among them are page crossings, faults and DTLB
-misses of either page, a flush between the halves and a split store whose
-second half finds the CSB full. A first page that faults only when it is
-translated again at the head is not tested.
+``model_split_wait``, ``model_split_complete``, ``split_load_marks``, those
+named ``split_*`` and ``order_split_*``, ``dr16_split_store_page``,
+``dr26_split_store_one_free`` and ``dr27_split_load_no_l1d``. Among them are
+page crossings, faults and DTLB misses of either page, a first page whose
+DTLB entry was replaced and faults at the head, a flush between the halves
+and a split store whose second half finds the CSB full.

@@ -15,6 +15,7 @@ package tb_test_pkg;
   `include "tb_squash_tests.svh"
   `include "tb_order_fix_tests.svh"
   `include "tb_split_tests.svh"
+  `include "tb_lq_split_tests.svh"
   `include "tb_tests.svh"
 
 endpackage

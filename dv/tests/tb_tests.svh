@@ -50,7 +50,8 @@ class tb_tests extends tb_test_base;
     tb_squash_tests    squash   = new(this);
     tb_order_fix_tests order    = new(this);
     tb_split_tests     split    = new(this);
-    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, order, split};
+    tb_lq_split_tests  lq_split = new(this);
+    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, order, split, lq_split};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);
