@@ -563,7 +563,9 @@ result is correct and a test must accept both.
        load that overlaps its bytes executes later, in L2 or by a result on
        the late port (miss data or an LR result). The compare uses the
        physical doubleword and the byte mask. A late result in the cycle of
-       the invalidation also sees the marks set in that cycle.
+       the invalidation also sees the marks set in that cycle. The halves of
+       a split load are compared in L2 like any load, and its late result
+       makes every younger marked load a candidate.
    * - An invalidation of a load's line while the load is in L4
      - The load counts as written back, as in the row above.
    * - A flush in the same cycle as dispatch
