@@ -76,6 +76,11 @@ class tb_l1d;
 
   logic         free_pulse;
   logic         inv_valid;
+
+  // MSHRs taken by a test, given back in the next decision
+  int unsigned  mshrs_held;
+  bit           mshr_release;
+
   line_addr_t   inv_line;
   logic         idle;
   bit           online;
@@ -138,10 +143,22 @@ class tb_l1d;
     late_dones       = 0;
     worst_visibility = 0;
     stall_cycles     = 0;
+    mshrs_held       = 0;
+    mshr_release     = 1'b0;
   endfunction
 
   function int unsigned writes_pending();
     return writes.size();
+  endfunction
+
+  // Every MSHR looks busy, so loads are refused and write misses wait
+  function void hold_mshrs();
+    mshr_busy += cfg.mshr_count - mshrs_held;
+    mshrs_held = cfg.mshr_count;
+  endfunction
+
+  function void release_mshrs();
+    mshr_release = 1'b1;
   endfunction
 
   function void prewarm(line_addr_t line);
@@ -473,6 +490,14 @@ class tb_l1d;
   function void decide();
     line_addr_t fetched[$];
     int         pick;
+
+    // MSHRs given back by the test
+    if (mshr_release) begin
+      mshr_busy -= mshrs_held;
+      mshrs_held   = 0;
+      mshr_release = 1'b0;
+      free_pulse   = 1'b1;
+    end
 
     // Line fetches
     foreach (fetching[line]) if (fetching[line] <= tb_cycle) fetched.push_back(line);

@@ -180,6 +180,11 @@ class tb_ref_model;
     endcase
   endfunction
 
+  // A flush that kills the ROB head operation takes the reservation away
+  function void head_flushed();
+    resv_valid = 1'b0;
+  endfunction
+
   // ===========================================================================
   // Store visibility order
   // ===========================================================================

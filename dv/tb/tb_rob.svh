@@ -34,6 +34,11 @@ class tb_rob;
   logic          [1:0] st_retire_next;
   int unsigned         retire_cur;
   bit                  heads_known;
+
+  // Interrupt taken by the first flush of the head that reaches the LSU
+  bit                  interrupt_pending;
+  int unsigned         interrupts;
+  longint              interrupt_cycle;
   lq_ptr_t             exp_lq_head;
   sq_ptr_t             exp_sq_head;
 
@@ -72,6 +77,7 @@ class tb_rob;
     st_retire_next    = '0;
     retire_cur        = 0;
     heads_known       = 1'b0;
+    interrupt_pending = 1'b0;
     last_retire_cycle = tb_cycle;
   endfunction
 
@@ -393,6 +399,11 @@ class tb_rob;
       end
     end
     if (flush_cur_kind == FLUSH_TRAP) restart = trap(q[idx]);
+    if (interrupt_pending && idx == 0) begin
+      interrupt_pending = 1'b0;
+      interrupt_cycle   = tb_cycle;
+      interrupts++;
+    end
     sched.kill(id, head_id);
     while (q.size() > idx) void'(q.pop_back());
     disp.rewind(restart, lq_killed, lq_ptr, sq_killed, sq_ptr);
@@ -409,7 +420,10 @@ class tb_rob;
     if (s.head_cmpl_valid) head_complete(s.head_cmpl, d.rob_head_id);
     check_barriers();
     apply_retire(d.ld_retire_cnt, d.st_retire_cnt);
-    if (d.flush_valid) apply_flush(d.flush_rob_id);
+    if (d.flush_valid) begin
+      if (d.flush_rob_id == d.rob_head_id) ref_model.head_flushed();
+      apply_flush(d.flush_rob_id);
+    end
     if (s.replay_valid) request_replay(s.replay_rob_id);
 
     if (q.size() > 0 && tb_cycle - last_retire_cycle > longint'(cfg.hang_cycles)) begin
@@ -458,6 +472,11 @@ class tb_rob;
     if (q.size() > 0 && !q[0].phantom && rng.chance(
             cfg.head_nuke_pct
         ) && (q[0].op.op == OP_LR || q[0].op.op == OP_SC || q[0].op.op == OP_AMO)) begin
+      pick_flush(0, FLUSH_NUKE, best, best_kind);
+    end
+    // A completed head retires first, so the interrupt waits for the next one
+    if (interrupt_pending && q.size() > 0 && !(q[0].completed && !q[0].exc &&
+                                                !q[0].replay_pending && !q[0].wrong_path)) begin
       pick_flush(0, FLUSH_NUKE, best, best_kind);
     end
     if (q.size() > 0 && rng.chance_permille(cfg.nuke_permille)) begin

@@ -13,6 +13,7 @@ package tb_test_pkg;
   `include "tb_csb_tests.svh"
   `include "tb_trace_tests.svh"
   `include "tb_squash_tests.svh"
+  `include "tb_order_tests.svh"
   `include "tb_tests.svh"
 
 endpackage

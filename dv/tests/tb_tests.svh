@@ -48,7 +48,8 @@ class tb_tests extends tb_test_base;
     tb_csb_tests    csb      = new(this);
     tb_trace_tests  trace    = new(this);
     tb_squash_tests squash   = new(this);
-    tb_review_tests areas[$] = '{review, disamb, csb, trace, squash};
+    tb_order_tests  order    = new(this);
+    tb_review_tests areas[$] = '{review, disamb, csb, trace, squash, order};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);
