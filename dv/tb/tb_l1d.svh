@@ -76,14 +76,13 @@ class tb_l1d;
 
   logic         free_pulse;
   logic         inv_valid;
+  line_addr_t   inv_line;
+  logic         idle;
+  bit           online;
 
   // MSHRs taken by a test, given back in the next decision
   int unsigned  mshrs_held;
   bit           mshr_release;
-
-  line_addr_t   inv_line;
-  logic         idle;
-  bit           online;
 
   // Statistics
   int unsigned  hits;

@@ -34,13 +34,13 @@ class tb_rob;
   logic          [1:0] st_retire_next;
   int unsigned         retire_cur;
   bit                  heads_known;
+  lq_ptr_t             exp_lq_head;
+  sq_ptr_t             exp_sq_head;
 
   // Interrupt taken by the first flush of the head that reaches the LSU
   bit                  interrupt_pending;
   int unsigned         interrupts;
   longint              interrupt_cycle;
-  lq_ptr_t             exp_lq_head;
-  sq_ptr_t             exp_sq_head;
 
   // Statistics
   longint              last_retire_cycle;
@@ -197,6 +197,12 @@ class tb_rob;
       OP_LR, OP_SC, OP_AMO: return e.op.aq || cfg.mem_model == MM_RVTSO;
       default:    return 0;
     endcase
+  endfunction
+
+  // Position of the oldest barrier that is not complete, or -1
+  function int oldest_barrier();
+    foreach (q[i]) if (is_barrier(q[i]) && !q[i].completed && !q[i].exc) return i;
+    return -1;
   endfunction
 
   // Loads that wrote back this cycle must not pass an older barrier that is

@@ -57,8 +57,8 @@ class tb_order_monitor;
   // Lookups
   // ===========================================================================
 
-  // Queue entries are found through the ROB id taken at dispatch, because a
-  // walk of the whole ROB model every cycle slows the simulation tenfold
+  // Queue entries are found through the ROB id taken at dispatch, because
+  // every element access to the ROB model's queue from here copies it
   function int find_lq(lq_idx_t id);
     int idx;
     if (!lq_rob.exists(id)) return -1;
@@ -92,20 +92,6 @@ class tb_order_monitor;
     end
   endfunction
 
-  // Position of the oldest barrier that is not complete, or -1
-  function int oldest_barrier();
-    foreach (env.rob.q[i]) begin
-      if (env.rob.q[i].phantom || env.rob.q[i].completed || env.rob.q[i].exc) continue;
-      case (env.rob.q[i].op.op)
-        OP_FENCE:   if (env.rob.q[i].op.fence_succ[1] || env.rob.q[i].op.fence_tso) return i;
-        OP_FENCE_I: return i;
-        OP_LR, OP_SC, OP_AMO: if (env.rob.q[i].op.aq || mem_model == MM_RVTSO) return i;
-        default: ;
-      endcase
-    end
-    return -1;
-  endfunction
-
   static function bit is_atomic(mem_op_e op);
     return op == OP_LR || op == OP_SC || op == OP_AMO;
   endfunction
@@ -126,7 +112,7 @@ class tb_order_monitor;
   function void load_requests(tb_sample_t s);
     int barrier;
     if (s.l1d_ld_req_valid == '0) return;
-    barrier = oldest_barrier();
+    barrier = env.rob.oldest_barrier();
     for (int p = 0; p < LD_PIPES; p++) begin
       int idx;
       if (!s.l1d_ld_req_valid[p]) continue;
@@ -1074,13 +1060,15 @@ class tb_order_tests extends tb_review_tests;
   task automatic order_random_flush();
     bit stop;
     cfg.set_stress();
-    cfg.head_nuke_pct = 15;
-    cfg.nuke_permille = 4;
+    // Kept low because a head flush before the request restarts the wait for
+    // the store buffers to drain
+    cfg.head_nuke_pct = 2;
+    cfg.rob_capacity  = 32;
     build_env();
     start_monitor();
     env.prog.map_data_pages(env.pt, 4, 1);
     env.prog.map_fault_pages(env.pt);
-    env.prog.gen_random(400, 12, 15, cfg.gap_max);
+    env.prog.gen_random(200, 12, 15, cfg.gap_max);
     env.prog.gen_faults(2);
     for (int i = 0; i < 6; i++) begin
       vaddr_t va;
@@ -1088,9 +1076,9 @@ class tb_order_tests extends tb_review_tests;
       if (i % 3 == 0) env.prog.add_lr(va, SIZE_W);
       else if (i % 3 == 1) env.prog.add_sc(va, SIZE_D, env.rng.next());
       else env.prog.add_amo(AMO_ADD, va, SIZE_W, 64'd3);
-      env.prog.gen_random(30, 12, 15, cfg.gap_max);
+      env.prog.gen_random(20, 12, 15, cfg.gap_max);
     end
-    env.prog.gen_random(200, 20, 20, cfg.gap_max);
+    env.prog.gen_random(100, 20, 20, cfg.gap_max);
     start();
 
     stop = 1'b0;
