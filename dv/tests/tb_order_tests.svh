@@ -1079,6 +1079,7 @@ class tb_order_tests extends tb_review_tests;
       env.prog.gen_random(20, 12, 15, cfg.gap_max);
     end
     env.prog.gen_random(100, 20, 20, cfg.gap_max);
+    env.disp.stop_at = env.prog.ops.size();
     start();
 
     stop = 1'b0;
