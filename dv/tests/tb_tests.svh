@@ -48,10 +48,11 @@ class tb_tests extends tb_test_base;
     tb_csb_tests       csb      = new(this);
     tb_trace_tests     trace    = new(this);
     tb_squash_tests    squash   = new(this);
-    tb_order_fix_tests order    = new(this);
+    tb_order_fix_tests head     = new(this);
     tb_split_tests     split    = new(this);
     tb_lq_split_tests  lq_split = new(this);
-    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, order, split, lq_split};
+    tb_order_tests     order    = new(this);
+    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, head, split, lq_split, order};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);
