@@ -267,7 +267,9 @@ Microarchitecture Specification*.
        Specification*, section "L1D writes"), and the CSB asserts it
        (``a_done_line_order``). Section "Memory order".
      - assertion ``a_done_line_order`` in ``hw_lsu_csb``, ``dv test
-       csb_two_entries``
+       csb_two_entries``. The testbench L1D keeps this order, as the
+       contract of both builds requires, so no test drives the assertion to
+       fire.
    * - CSB-2
      - A sent entry stays valid after another hart takes and writes its
        line, so a younger load forwards the overwritten value (message

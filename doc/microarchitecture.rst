@@ -294,8 +294,8 @@ Structure         Entries Kept in
 LQ                64      flops
 SQ                48      flops
 CSB               16      flops, line address, 64 data bytes, 64-bit byte
-                          mask, an age matrix row, a ready flag and two
-                          hold-back counters per entry
+                          mask and a ready flag per entry, one age bit per
+                          pair of entries, hold-back counters (Section 9.1)
 LFST              64      flops, a valid bit and an SQ pointer per entry
 SSIT              2,048   four one-port RAM copies of 6-bit set IDs, valid
                           bits in 2,048 flops
@@ -465,8 +465,11 @@ The result of L3 is chosen in the priority order below.
 Each load pipe also has a CSB search slice (``hw_lsu_csb_search``). In L1 it
 compares the line within the page and the byte mask with every valid entry,
 and in L2 it compares the physical page and selects the youngest overlapping
-entry through the age matrix. The result for L3 (hit, covers, entry index and
-doubleword) is registered. When no SQ store overlaps the load, the youngest
+entry through the age matrix. The doubleword and mask byte of every entry are
+picked with the load's offset first, so the entry index, which waits for the
+page compare, drives only the last four levels of the read mux. The result for
+L3 (hit, covers, entry index and doubleword) is registered, with zero data
+when there is no hit. When no SQ store overlaps the load, the youngest
 overlapping CSB entry forwards its doubleword if its mask covers the load.
 Otherwise the load waits with ``WAIT_CSB`` until that entry is freed. An
 entry freed after stage 1 stays in the match, because its write may not be
@@ -814,7 +817,9 @@ excludes entries within their reuse delay (Section 4.5). The load wait and
 drain request inputs are registered in the LQ and the ordering unit, so each
 adds one more cycle from the event that raises it. In the RVTSO build an
 entry is ready from the cycle after the next allocation, so only the
-youngest entry is held back for longer.
+youngest entry is held back for longer. Only that entry takes stores, so the
+RVTSO build has one idle and one age counter for the whole CSB, where the
+RVWMO build has a pair per entry.
 
 The acceptance bound of the *Interface Specification*, section "L1D writes",
 follows from the age condition, which holds in cycle *A* + 63. In cycle

@@ -47,7 +47,7 @@ module hw_lsu_csb
   localparam int unsigned IDLE_LIMIT  = 4;
   localparam int unsigned AGE_LIMIT   = 64;
   localparam int unsigned REUSE_DELAY = 4;
-  localparam int unsigned IDLE_W      = $clog2(IDLE_LIMIT + 1);
+  localparam int unsigned IDLE_W      = $clog2(IDLE_LIMIT);
   localparam int unsigned AGE_W       = $clog2(AGE_LIMIT);
   // verilog_format: on
 
@@ -91,7 +91,7 @@ module hw_lsu_csb
   entry_vec_t                                sent_q;
   entry_vec_t                                ready_q;
   entry_vec_t [REUSE_DELAY-1:0]              freed_q;
-  logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] older_q;
+  logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] older;
   logic                                      online_q;
 
   line_addr_t [CSB_DEPTH-1:0] entry_line;
@@ -118,9 +118,9 @@ module hw_lsu_csb
   always_comb begin
     for (int i = 0; i < CSB_DEPTH; i++) begin
       if (TSO) begin
-        send_sel[i] = ready_unsent[i] && !(|(unsent & older_q[i]));
+        send_sel[i] = ready_unsent[i] && !(|(unsent & older[i]));
       end else begin
-        send_sel[i] = ready_unsent[i] && !(|(ready_unsent & older_q[i]));
+        send_sel[i] = ready_unsent[i] && !(|(ready_unsent & older[i]));
       end
     end
   end
@@ -241,8 +241,10 @@ module hw_lsu_csb
       if (alloc_vec[e]) begin
         line_q <= new1[e] ? insert_i[1].line : insert_i[0].line;
       end
-      if (target0[e] || target1[e]) begin
-        mask_q <= (alloc_vec[e] ? '0 : mask_q) | write0 | write1;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (alloc_vec[e] || write0[b] || write1[b]) begin
+          mask_q[b] <= write0[b] || write1[b];
+        end
       end
       for (int b = 0; b < LINE_BYTES; b++) begin
         if (write1[b]) begin
@@ -294,20 +296,28 @@ module hw_lsu_csb
     end
   end
 
-  // Age matrix: older_q[i][j] is set when entry j was allocated before entry i
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else begin
-      for (int i = 0; i < CSB_DEPTH; i++) begin
-        for (int j = 0; j < CSB_DEPTH; j++) begin
-          if (alloc_vec[i]) begin
-            older_q[i][j] <= valid_q[j] || (new1[i] && new0[j]);
-          end else if (alloc_vec[j]) begin
-            older_q[i][j] <= 1'b0;
-          end
+  // Age matrix: older[i][j] is set when entry j was allocated before entry i.
+  // One flop is kept per pair of entries and the mirror bit is its inverse.
+  // The two differ from a full matrix only in pairs with a free entry, which
+  // no selection or search looks at.
+  for (genvar i = 0; i < CSB_DEPTH; i++) begin : g_age_row
+    assign older[i][i] = 1'b0;
+
+    for (genvar j = i + 1; j < CSB_DEPTH; j++) begin : g_age_pair
+      logic j_older_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          j_older_q <= 1'b0;
+        end else if (alloc_vec[i]) begin
+          j_older_q <= valid_q[j] || (new1[i] && new0[j]);
+        end else if (alloc_vec[j]) begin
+          j_older_q <= !valid_q[i];
         end
       end
+
+      assign older[i][j] = j_older_q;
+      assign older[j][i] = !j_older_q;
     end
   end
 
@@ -315,12 +325,12 @@ module hw_lsu_csb
   // Hold-back
   // ===========================================================================
 
-  entry_vec_t                  written;
-  entry_vec_t                  hold_end;
-  entry_vec_t                  mask_full;
-  logic                        younger_alloc;
-  idle_count_t [CSB_DEPTH-1:0] idle_q;
-  age_count_t  [CSB_DEPTH-1:0] age_q;
+  entry_vec_t written;
+  entry_vec_t hold_end;
+  entry_vec_t mask_full;
+  entry_vec_t idle_end;
+  entry_vec_t age_end;
+  logic       younger_alloc;
 
   assign written       = target0 | target1;
   assign younger_alloc = TSO && (alloc_vec != '0);
@@ -329,8 +339,8 @@ module hw_lsu_csb
     for (int i = 0; i < CSB_DEPTH; i++) begin
       mask_full[i] = &entry_mask[i];
       hold_end[i]  = mask_full[i]
-                  || ((idle_q[i] == idle_count_t'(IDLE_LIMIT)) && !written[i])
-                  || (age_q[i] == age_count_t'(AGE_LIMIT - 1))
+                  || idle_end[i]
+                  || age_end[i]
                   || younger_alloc
                   || !two_free
                   || load_wait_i[i]
@@ -338,29 +348,79 @@ module hw_lsu_csb
     end
   end
 
-  // Both counters restart at 1, so the age seen in cycle A + 63 makes an entry
-  // allocated in cycle A ready in cycle A + 64.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
-      idle_q  <= '0;
-      age_q   <= '0;
     end else begin
       for (int i = 0; i < CSB_DEPTH; i++) begin
         if (alloc_vec[i]) begin
           ready_q[i] <= TSO && new0[i] && (new1 != '0);
-          age_q[i]   <= age_count_t'(1);
         end else begin
           ready_q[i] <= valid_q[i] && (ready_q[i] || hold_end[i]);
-          if (age_q[i] != age_count_t'(AGE_LIMIT - 1)) begin
+        end
+      end
+    end
+  end
+
+  // Hold-back counters
+  // The idle count is the number of cycles since the last store less one. The
+  // age count restarts at 1, so the age seen in cycle A + 63 makes an entry
+  // allocated in cycle A ready in cycle A + 64.
+  if (TSO) begin : g_count_shared
+    // Only the youngest entry can be held back and only it takes stores, so
+    // one pair of counters serves every entry.
+    idle_count_t idle_q;
+    age_count_t  age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        idle_q <= '0;
+        age_q  <= '0;
+      end else begin
+        if (alloc_vec != '0) begin
+          age_q <= age_count_t'(1);
+        end else if (age_q != age_count_t'(AGE_LIMIT - 1)) begin
+          age_q <= age_q + age_count_t'(1);
+        end
+        if (written != '0) begin
+          idle_q <= '0;
+        end else if (idle_q != idle_count_t'(IDLE_LIMIT - 1)) begin
+          idle_q <= idle_q + idle_count_t'(1);
+        end
+      end
+    end
+
+    assign idle_end = (idle_q == idle_count_t'(IDLE_LIMIT - 1)) ? ~written : '0;
+    assign age_end  = {CSB_DEPTH{age_q == age_count_t'(AGE_LIMIT - 1)}};
+
+  end else begin : g_count_entry
+    idle_count_t [CSB_DEPTH-1:0] idle_q;
+    age_count_t  [CSB_DEPTH-1:0] age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        idle_q <= '0;
+        age_q  <= '0;
+      end else begin
+        for (int i = 0; i < CSB_DEPTH; i++) begin
+          if (alloc_vec[i]) begin
+            age_q[i] <= age_count_t'(1);
+          end else if (age_q[i] != age_count_t'(AGE_LIMIT - 1)) begin
             age_q[i] <= age_q[i] + age_count_t'(1);
           end
+          if (written[i]) begin
+            idle_q[i] <= '0;
+          end else if (idle_q[i] != idle_count_t'(IDLE_LIMIT - 1)) begin
+            idle_q[i] <= idle_q[i] + idle_count_t'(1);
+          end
         end
-        if (written[i]) begin
-          idle_q[i] <= idle_count_t'(1);
-        end else if (idle_q[i] != idle_count_t'(IDLE_LIMIT)) begin
-          idle_q[i] <= idle_q[i] + idle_count_t'(1);
-        end
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < CSB_DEPTH; i++) begin
+        idle_end[i] = (idle_q[i] == idle_count_t'(IDLE_LIMIT - 1)) && !written[i];
+        age_end[i]  = age_q[i] == age_count_t'(AGE_LIMIT - 1);
       end
     end
   end
@@ -440,7 +500,7 @@ module hw_lsu_csb
       .entry_line_i (entry_line),
       .entry_mask_i (entry_mask),
       .entry_data_i (entry_data),
-      .entry_older_i(older_q)
+      .entry_older_i(older)
     );
   end
 
@@ -478,6 +538,7 @@ module hw_lsu_csb
   `HW_ASSERT_ONEHOT0(a_target1_onehot, target1)
   if (TSO) begin : g_assert_tso
     `HW_ASSERT_ONEHOT0(a_one_open, open_q)
+    `HW_ASSERT_NEVER(a_held_open, |(valid_q & ~ready_q & ~open_q))
   end else begin : g_assert_wmo
     `HW_ASSERT_NEVER(a_open_unsent, open_q != unsent)
   end
@@ -548,7 +609,6 @@ module hw_lsu_csb
   logic fifo_error;
   logic line_send_error;
   logic open_line_error;
-  logic age_error;
   logic accept_order_error;
   logic done_line_error;
 
@@ -556,21 +616,19 @@ module hw_lsu_csb
     fifo_error         = 1'b0;
     line_send_error    = 1'b0;
     open_line_error    = 1'b0;
-    age_error          = 1'b0;
     accept_order_error = 1'b0;
     done_line_error    = 1'b0;
     for (int i = 0; i < CSB_DEPTH; i++) begin
       for (int j = 0; j < CSB_DEPTH; j++) begin
         if (i != j && valid_q[i] && valid_q[j]) begin
-          fifo_error |= sent_q[i] && !sent_q[j] && !older_q[j][i];
-          line_send_error |= sent_q[i] && !sent_q[j] && older_q[i][j]
+          fifo_error |= sent_q[i] && !sent_q[j] && !older[j][i];
+          line_send_error |= sent_q[i] && !sent_q[j] && older[i][j]
                           && (entry_line[i] == entry_line[j]);
           open_line_error |= open_q[i] && open_q[j] && (entry_line[i] == entry_line[j]);
-          age_error |= older_q[i][j] == older_q[j][i];
-          accept_order_error |= wr_fire && (wr_q.id == csb_idx_t'(i)) && older_q[i][j]
+          accept_order_error |= wr_fire && (wr_q.id == csb_idx_t'(i)) && older[i][j]
                              && !accepted_q[j];
           done_line_error |= online_q && l1d_done_valid_i && (l1d_done_id_i == csb_idx_t'(i))
-                          && older_q[i][j] && (entry_line[i] == entry_line[j]);
+                          && older[i][j] && (entry_line[i] == entry_line[j]);
         end
       end
     end
@@ -582,7 +640,7 @@ module hw_lsu_csb
   always_comb begin
     pass_held = 1'b0;
     for (int i = 0; i < CSB_DEPTH; i++) begin
-      pass_held |= selected[i] && |(unsent & ~ready_q & older_q[i]);
+      pass_held |= selected[i] && |(unsent & ~ready_q & older[i]);
     end
   end
 
@@ -594,7 +652,6 @@ module hw_lsu_csb
   `HW_ASSERT_NEVER(a_wait_fresh, |(load_wait_i & fresh_q))
   `HW_ASSERT_NEVER(a_line_send_order, line_send_error)
   `HW_ASSERT_NEVER(a_open_line_unique, open_line_error)
-  `HW_ASSERT_NEVER(a_age_consistent, age_error)
   if (TSO) begin : g_order_tso
     `HW_ASSERT_NEVER(a_send_order, fifo_error)
     `HW_ASSERT_NEVER(a_tso_accept_order, accept_order_error)
