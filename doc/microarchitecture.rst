@@ -278,6 +278,26 @@ a store written into it then would miss the write register and be lost. The
 entry's data and mask therefore stay fixed while its index waits in the spill
 register. An entry is freed by the done response that carries its ID.
 
+The CSB alone is measured in generic gates with Yosys, ``yosys -m slang -p
+"read_slang -D SYNTHESIS rtl/hw_lsu_pkg.sv rtl/lib/hw_onehot_mux.sv
+rtl/csb/*.sv -I rtl/include --top hw_lsu_csb -G
+MemModel=hw_lsu_pkg::MM_RVWMO; synth -top hw_lsu_csb -flatten; stat"``, with
+``MM_RVTSO`` for the other build. The table below gives the result before and
+after the age matrix was cut to one bit per entry pair, the hold-back counters
+were narrowed and shared, the byte mask update was simplified and the search
+data read was reordered. Most of the remaining cells are the line storage, its
+two-port merge, the 16-to-1 read into the write register and the doubleword
+reads of the two search slices.
+
+===================== =============== ===============
+Figure                RVWMO           RVTSO
+===================== =============== ===============
+Cells before          77,235          76,559
+Cells after           76,117          74,451
+Flops before          11,353          11,353
+Flops after           11,201          11,081
+===================== =============== ===============
+
 4. Storage
 ==========
 
