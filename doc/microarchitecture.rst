@@ -283,6 +283,26 @@ a store written into it then would miss the write register and be lost. The
 entry's data and mask therefore stay fixed while its index waits in the spill
 register. An entry is freed by the done response that carries its ID.
 
+The CSB alone is measured in generic gates with Yosys, ``yosys -m slang -p
+"read_slang -D SYNTHESIS rtl/hw_lsu_pkg.sv rtl/lib/hw_onehot_mux.sv
+rtl/csb/*.sv -I rtl/include --top hw_lsu_csb -G
+MemModel=hw_lsu_pkg::MM_RVWMO; synth -top hw_lsu_csb -flatten; stat"``, with
+``MM_RVTSO`` for the other build. The table below gives the result before and
+after the age matrix was cut to one bit per entry pair, the hold-back counters
+were narrowed and shared, the byte mask update was simplified and the search
+data read was reordered. Most of the remaining cells are the line storage, its
+two-port merge, the 16-to-1 read into the write register and the doubleword
+reads of the two search slices.
+
+===================== =============== ===============
+Figure                RVWMO           RVTSO
+===================== =============== ===============
+Cells before          77,235          76,559
+Cells after           76,117          74,451
+Flops before          11,353          11,353
+Flops after           11,201          11,081
+===================== =============== ===============
+
 4. Storage
 ==========
 
@@ -299,8 +319,8 @@ Structure         Entries Kept in
 LQ                64      flops
 SQ                48      flops
 CSB               16      flops, line address, 64 data bytes, 64-bit byte
-                          mask, an age matrix row, a ready flag and two
-                          hold-back counters per entry
+                          mask and a ready flag per entry, one age bit per
+                          pair of entries, hold-back counters (Section 9.1)
 LFST              64      flops, a valid bit and an SQ pointer per entry
 SSIT              2,048   four one-port RAM copies of 6-bit set IDs, valid
                           bits in 2,048 flops
@@ -543,8 +563,11 @@ The result of L3 is chosen in the priority order below.
 Each load pipe also has a CSB search slice (``hw_lsu_csb_search``). In L1 it
 compares the line within the page and the byte mask with every valid entry,
 and in L2 it compares the physical page and selects the youngest overlapping
-entry through the age matrix. The result for L3 (hit, covers, entry index and
-doubleword) is registered. When no SQ store overlaps the load, the youngest
+entry through the age matrix. The doubleword and mask byte of every entry are
+picked with the load's offset first, so the entry index, which waits for the
+page compare, drives only the last four levels of the read mux. The result for
+L3 (hit, covers, entry index and doubleword) is registered, with zero data
+when there is no hit. When no SQ store overlaps the load, the youngest
 overlapping CSB entry forwards its doubleword if its mask covers the load.
 Otherwise the load waits with ``WAIT_CSB`` until that entry is freed. An
 entry freed after stage 1 stays in the match, because its write may not be
@@ -907,7 +930,9 @@ excludes entries within their reuse delay (Section 4.5). The load wait and
 drain request inputs are registered in the LQ and the ordering unit, so each
 adds one more cycle from the event that raises it. In the RVTSO build an
 entry is ready from the cycle after the next allocation, so only the
-youngest entry is held back for longer.
+youngest entry is held back for longer. Only that entry takes stores, so the
+RVTSO build has one idle and one age counter for the whole CSB, where the
+RVWMO build has a pair per entry.
 
 The acceptance bound of the *Interface Specification*, section "L1D writes",
 follows from the age condition, which holds in cycle *A* + 63. In cycle
