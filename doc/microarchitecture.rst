@@ -290,7 +290,10 @@ MemModel=hw_lsu_pkg::MM_RVWMO; synth -top hw_lsu_csb -flatten; stat"``, with
 ``MM_RVTSO`` for the other build. The table below gives the result before and
 after the age matrix was cut to one bit per entry pair, the hold-back counters
 were narrowed and shared, the byte mask update was simplified and the search
-data read was reordered. Most of the remaining cells are the line storage, its
+data read was reordered. The reordered read was then taken back, because it
+saved no cells in the flattened unit (77,391 cells with it alone against
+77,235) and put an index encode in front of the read mux on the late hit
+path. The figures without it were not measured. Most of the remaining cells are the line storage, its
 two-port merge, the 16-to-1 read into the write register and the doubleword
 reads of the two search slices.
 
@@ -563,11 +566,8 @@ The result of L3 is chosen in the priority order below.
 Each load pipe also has a CSB search slice (``hw_lsu_csb_search``). In L1 it
 compares the line within the page and the byte mask with every valid entry,
 and in L2 it compares the physical page and selects the youngest overlapping
-entry through the age matrix. The doubleword and mask byte of every entry are
-picked with the load's offset first, so the entry index, which waits for the
-page compare, drives only the last four levels of the read mux. The result for
-L3 (hit, covers, entry index and doubleword) is registered, with zero data
-when there is no hit. When no SQ store overlaps the load, the youngest
+entry through the age matrix. The result for L3 (hit, covers, entry index and
+doubleword) is registered. When no SQ store overlaps the load, the youngest
 overlapping CSB entry forwards its doubleword if its mask covers the load.
 Otherwise the load waits with ``WAIT_CSB`` until that entry is freed. An
 entry freed after stage 1 stays in the match, because its write may not be

@@ -97,30 +97,22 @@ module hw_lsu_csb_search
     end
   end
 
-  // The doubleword is taken from every entry with the load's offset first, so
-  // the late entry index drives only the last four mux levels. Without a hit
-  // the data and mask are forced to zero, as with no entry selected.
-  logic       [CSB_DEPTH-1:0][DW_BITS-1:0] entry_dw;
-  byte_mask_t [CSB_DEPTH-1:0]              entry_dw_mask;
-  csb_idx_t                                youngest_idx;
-  logic                                    any_hit;
-  logic       [  DW_BITS-1:0]              youngest_dw;
-  byte_mask_t                              youngest_mask;
+  csb_idx_t                 youngest_idx;
+  logic       [DW_BITS-1:0] youngest_dw;
+  byte_mask_t               youngest_mask;
 
   always_comb begin
-    youngest_idx = '0;
+    youngest_idx  = '0;
+    youngest_dw   = '0;
+    youngest_mask = '0;
     for (int i = 0; i < CSB_DEPTH; i++) begin
       if (youngest[i]) begin
         youngest_idx |= csb_idx_t'(i);
+        youngest_dw |= entry_data_i[i][DW_BITS*load_dw+:DW_BITS];
+        youngest_mask |= entry_mask_i[i][8*load_dw+:8];
       end
-      entry_dw[i]      = entry_data_i[i][DW_BITS*load_dw+:DW_BITS];
-      entry_dw_mask[i] = entry_mask_i[i][8*load_dw+:8];
     end
   end
-
-  assign any_hit       = |hit2;
-  assign youngest_dw   = any_hit ? entry_dw[youngest_idx] : '0;
-  assign youngest_mask = any_hit ? entry_dw_mask[youngest_idx] : '0;
 
   // ===========================================================================
   // Result, L3
@@ -137,7 +129,7 @@ module hw_lsu_csb_search
       covers_q <= 1'b0;
       idx_q    <= '0;
     end else begin
-      hit_q    <= any_hit;
+      hit_q    <= |hit2;
       covers_q <= (search2_i.mask & ~youngest_mask) == '0;
       idx_q    <= youngest_idx;
     end
