@@ -31,10 +31,12 @@ class litmus_bench;
   int unsigned  quiet_cycles;
   int unsigned  next_page;
   paddr_t       locs         [LITMUS_LOCS];
+  int unsigned  loc_bytes    [LITMUS_LOCS];
   int unsigned  seen         [string];
   string        forbidden    [$];
   string        failure;
   bit           online;
+  int unsigned  sc_successes;
 
   function new(mem_model_e build);
     this.build = build;
@@ -56,6 +58,7 @@ class litmus_bench;
     next_page = 0;
     failure   = "";
     online    = 1'b0;
+    sc_successes = 0;
   endfunction
 
   // ===========================================================================
@@ -71,8 +74,15 @@ class litmus_bench;
     variant = (cut < 0) ? "plain" : test.substr(cut + 1, test.len() - 1);
     name    = name.toupper();
     if (name == "2P2W") name = "2+2W";
-    if (!(name inside {"MP", "SB", "LB", "IRIW", "2+2W"})) return 0;
-    return variant inside {"plain", "fence", "tso", "aqrl"};
+    return known_shape(name, variant);
+  endfunction
+
+  function bit known_shape(string name, string variant);
+    string names   [$];
+    string variants[$];
+    litmus_catalog(names, variants);
+    foreach (names[i]) if (names[i] == name && variants[i] == variant) return 1;
+    return 0;
   endfunction
 
   // ===========================================================================
@@ -82,23 +92,43 @@ class litmus_bench;
   // Published results for the relaxed outcome of each shape, used only to
   // check the enumeration: 1 where the build allows it
   function bit published(string name, string variant);
+    if (variant inside {"byte", "word", "cross", "fault"}) variant = "plain";
     if (variant != "plain") return (name == "SB" && variant == "tso");
     if (name == "SB") return 1;
     return build == MM_RVWMO;
   endfunction
 
   function bit check_model(litmus_shape s, litmus_model m);
-    bit want;
+    string relaxed[$];
+    bit    ok;
+    ok = 1'b1;
+    if (s.relaxed_key != "") relaxed.push_back(s.relaxed_key);
+    foreach (s.relaxed_more[i]) relaxed.push_back(s.relaxed_more[i]);
+    foreach (relaxed[i]) begin
+      if (!check_key(s, m, relaxed[i], published(s.name, s.variant), "the published table")) ok = 1'b0;
+    end
+
+    // Coherence and LR/SC results worked out by hand, the same in both builds
+    foreach (s.must_allow[i]) if (!check_key(s, m, s.must_allow[i], 1, "the hand result")) ok = 1'b0;
+    foreach (s.must_forbid[i]) if (!check_key(s, m, s.must_forbid[i], 0, "the hand result")) ok = 1'b0;
+    if (m.count_broken) begin
+      $display("ERROR model: %s %s allows a final count other than the number of successful SCs",
+               s.title(), build_name);
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function bit check_key(litmus_shape s, litmus_model m, string key, bit want, string source);
     bit got;
-    want = published(s.name, s.variant);
-    got    = m.allowed.exists(s.relaxed_key);
+    got = m.allowed.exists(key);
     if (want != got) begin
       string model_word;
       string table_word;
       model_word = got ? "allowed" : "forbidden";
       table_word = want ? "allows" : "forbids";
-      $display("ERROR model: %s %s gives the relaxed outcome {%s} %s, the published table %s it",
-               s.title(), build_name, s.relaxed_key, model_word, table_word);
+      $display("ERROR model: %s %s gives the outcome {%s} %s, %s %s it", s.title(), build_name,
+               key, model_word, source, table_word);
       return 0;
     end
     return 1;
@@ -106,26 +136,30 @@ class litmus_bench;
 
   // Every shape and variant, for the model test
   function bit model_tables();
-    string names   [5] = '{"MP", "SB", "LB", "IRIW", "2+2W"};
-    string variants[4] = '{"plain", "fence", "tso", "aqrl"};
+    string names   [$];
+    string variants[$];
     bit    ok;
     ok = 1'b1;
+    litmus_catalog(names, variants);
     foreach (names[n]) begin
-      foreach (variants[v]) begin
-        litmus_shape s;
-        litmus_model m;
-        string       list;
-        string       verdict;
-        s = litmus_build(names[n], variants[v]);
-        m = new(build);
-        m.enumerate(s);
-        if (!check_model(s, m)) ok = 1'b0;
-        list    = "";
-        verdict = m.allowed.exists(s.relaxed_key) ? "allowed" : "forbidden";
+      litmus_shape s;
+      litmus_model m;
+      string       list;
+      string       verdict;
+      s = litmus_build(names[n], variants[n]);
+      m = new(build);
+      m.enumerate(s);
+      if (!check_model(s, m)) ok = 1'b0;
+      list    = "";
+      verdict = (s.relaxed_key == "") ? "none" :
+          m.allowed.exists(s.relaxed_key) ? "allowed" : "forbidden";
+      if (m.allowed.size() <= 16) begin
         foreach (m.allowed[k]) list = {list, (list == "") ? "" : " | ", k};
-        $display("model %s %s: %0d orders, %0d outcomes, relaxed %s: {%s}", s.title(), build_name,
-                 m.orders_checked, m.allowed.size(), verdict, list);
+      end else begin
+        list = "too many to list";
       end
+      $display("model %s %s: %0d orders, %0d outcomes, relaxed %s: {%s}", s.title(), build_name,
+               m.orders_checked, m.allowed.size(), verdict, list);
     end
     return ok;
   endfunction
@@ -134,38 +168,66 @@ class litmus_bench;
   // Iterations
   // ===========================================================================
 
-  // Two fresh locations, on one line or on two
+  // Fresh locations, x and y on one line or on two, z on a page of its own
   function void setup_iteration();
-    line_addr_t lines[$];
-    paddr_t     page;
-    litmus_op_t listing[$];
-    vaddr_t     vas[$];
-    longint     first;
+    line_addr_t  lines[$];
+    paddr_t      page;
+    paddr_t      fault_page;
+    paddr_t      used[$];
+    int unsigned sizes[$];
+    litmus_op_t  listing[$];
+    vaddr_t      vas[$];
+    longint      first;
+    bit          sized;
 
     litmus_clear();
     memory.draw_timing();
     page = paddr_t'(64'h0010_0000 + 64'(next_page) * 64'h1000);
     next_page++;
+    sized = shape.variant inside {"byte", "word"};
+
+    // A crossing x keeps clear of y's slots on a shared line
     if (rng.chance(25)) begin
-      locs[0] = page + paddr_t'(8 * rng.range(0, 3));
+      locs[0] = page + paddr_t'(8 * rng.range(0, (shape.variant == "cross") ? 2 : 3));
       locs[1] = page + paddr_t'(32 + 8 * rng.range(0, 3));
-      lines.push_back(locs[0][PA_W-1:LINE_OFS_W]);
     end else begin
       locs[0] = page + paddr_t'(64 * rng.range(0, 7));
       locs[1] = page + paddr_t'(512 + 64 * rng.range(0, 7));
-      lines.push_back(locs[0][PA_W-1:LINE_OFS_W]);
-      lines.push_back(locs[1][PA_W-1:LINE_OFS_W]);
     end
-    memory.set_lines(lines, locs);
+    if (sized && rng.chance(25)) locs[1] = locs[0];
+    lines.push_back(locs[0][PA_W-1:LINE_OFS_W]);
+    if (locs[1][PA_W-1:LINE_OFS_W] != lines[0]) lines.push_back(locs[1][PA_W-1:LINE_OFS_W]);
+    if (shape.loc_count > 2) begin
+      fault_page = paddr_t'(64'h0010_0000 + 64'(next_page) * 64'h1000);
+      next_page++;
+      locs[2] = fault_page + paddr_t'(8 * rng.range(0, 7));
+      lines.push_back(locs[2][PA_W-1:LINE_OFS_W]);
+    end
+    for (int l = 0; l < int'(shape.loc_count); l++) begin
+      locs[l]      = locs[l] + paddr_t'(shape.locs[l].offset);
+      loc_bytes[l] = tb_bytes(shape.locs[l].size);
+      used.push_back(locs[l]);
+      sizes.push_back(loc_bytes[l]);
+    end
+    memory.set_lines(lines, used, sizes);
 
     first = tb_cycle + 2;
     for (int h = 0; h < LITMUS_HARTS; h++) begin
+      bit faults;
       listing.delete();
       vas.delete();
+      faults = 1'b0;
       foreach (shape.threads[h][i]) begin
-        listing.push_back(shape.threads[h][i]);
-        vas.push_back(vaddr_t'(locs[shape.threads[h][i].loc]));
+        litmus_op_t o;
+        o      = shape.threads[h][i];
+        o.size = shape.locs[o.loc].size;
+        if (o.fault) faults = 1'b1;
+        listing.push_back(o);
+        vas.push_back(vaddr_t'(locs[o.loc]));
       end
+      harts[h].map_page(0, page, 1'b1);
+      if (shape.loc_count > 2) harts[h].map_page(1, fault_page, !faults);
+      set_guards(h);
       harts[h].draw_timing();
       harts[h].load_program(listing, vas, first + longint'(rng.range(0, 12)));
     end
@@ -180,6 +242,22 @@ class litmus_bench;
     litmus_note($sformatf("iteration %0d: x at %h, y at %h", iteration, locs[0], locs[1]));
   endfunction
 
+  // Bytes of a location that the hart has no plain store to must never be
+  // in one of its line writes
+  function void set_guards(int h);
+    memory.guards[h].delete();
+    for (int l = 0; l < int'(shape.loc_count); l++) begin
+      bit stores;
+      stores = 1'b0;
+      foreach (shape.threads[h][i]) begin
+        if (shape.threads[h][i].kind == LK_STORE && !shape.threads[h][i].fault &&
+            shape.threads[h][i].loc == l)
+          stores = 1'b1;
+      end
+      if (!stores) memory.guards[h].push_back('{pa: locs[l], bytes: loc_bytes[l]});
+    end
+  endfunction
+
   function string outcome();
     longint values [];
     longint final_memory [LITMUS_LOCS];
@@ -190,12 +268,40 @@ class litmus_bench;
         if (harts[h].results.exists(r)) values[r] = harts[h].results[r];
       end
     end
-    foreach (locs[l]) final_memory[l] = longint'(memory.mem.read_dword(locs[l]));
-    return litmus_key(values, final_memory);
+    foreach (locs[l]) begin
+      final_memory[l] = 0;
+      if (l < int'(shape.loc_count)) final_memory[l] = longint'(memory.mem.read_value(locs[l], loc_bytes[l]));
+    end
+    return litmus_key(values, final_memory, shape.loc_count);
+  endfunction
+
+  // The counter must equal the number of SCs that reported success
+  function void check_count();
+    int unsigned successes;
+    longint      counter;
+    successes = 0;
+    for (int h = 0; h < LITMUS_HARTS; h++) begin
+      foreach (shape.threads[h][i]) begin
+        int r;
+        r = shape.threads[h][i].reg_idx;
+        if (shape.threads[h][i].kind == LK_SC && harts[h].results.exists(r) && harts[h].results[r] == 0)
+          successes++;
+      end
+    end
+    sc_successes += successes;
+    counter = longint'(memory.mem.read_value(locs[0], loc_bytes[0]));
+    if (counter != longint'(successes) && failure == "") begin
+      $display("ERROR iteration %0d (seed %0d): counter %0d after %0d successful SCs", iteration,
+               seed, counter, successes);
+      litmus_dump();
+      failure = $sformatf("counter %0d after %0d successful SCs in iteration %0d", counter,
+                          successes, iteration);
+    end
   endfunction
 
   function void finish_iteration();
     string key;
+    if (shape.counting) check_count();
     key = outcome();
     if (!seen.exists(key)) seen[key] = 0;
     seen[key]++;
@@ -258,7 +364,8 @@ class litmus_bench;
           if (quiet_cycles >= 2) begin
             finish_iteration();
             iteration++;
-            if (iteration >= iterations || forbidden.size() != 0 || tb_errors != 0) begin
+            if (iteration >= iterations || forbidden.size() != 0 || tb_errors != 0 ||
+                failure != "") begin
               phase = PHASE_DONE;
             end else begin
               setup_iteration();
@@ -305,11 +412,18 @@ class litmus_bench;
   // Report
   // ===========================================================================
 
+  // Large allowed sets are given by the outcomes seen only
   function string allowed_line();
     string list;
     string counts;
     list   = "";
     counts = "";
+    if (model.allowed.size() > 16) begin
+      foreach (seen[k]) list = {list, (list == "") ? "" : " | ", $sformatf("%s: %0d", k, seen[k])};
+      return $sformatf("litmus %s %s: %0d of %0d allowed outcomes seen in %0d iterations {%s}",
+                       shape.title(), build_name, seen.size(), model.allowed.size(), iteration,
+                       list);
+    end
     foreach (model.allowed[k]) begin
       list   = {list, (list == "") ? "" : " | ", k};
       counts = {counts, (counts == "") ? "" : ", ",
@@ -322,16 +436,23 @@ class litmus_bench;
   function void report();
     int unsigned replays;
     int unsigned flushes;
+    int unsigned traps;
     replays = 0;
     flushes = 0;
+    traps   = 0;
     for (int h = 0; h < LITMUS_HARTS; h++) begin
       replays += harts[h].replays;
       flushes += harts[h].flushes;
+      traps   += harts[h].traps;
     end
     $display("%s", allowed_line());
     $display("INFO  L1D: %0d hits, %0d misses, %0d refused, %0d writes, %0d invalidations, %0d evictions, %0d atomics; %0d replay requests, %0d flushes",
              memory.hits, memory.misses, memory.refusals, memory.writes_done,
              memory.invalidations, memory.evictions, memory.atomics, replays, flushes);
+    if (memory.sc_done + memory.sc_failed != 0 || traps != 0 || shape.counting) begin
+      $display("INFO  SC: %0d performed, %0d failed in the L1D, %0d successes counted; %0d traps",
+               memory.sc_done, memory.sc_failed, sc_successes, traps);
+    end
   endfunction
 
 endclass

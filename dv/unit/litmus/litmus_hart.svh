@@ -17,6 +17,7 @@ class litmus_hart;
     xdata_t     wb_data;
     bit         replay_pending;
     longint     replay_cycle;
+    bit         trapped;
     bit         need_load;
     bit         need_addr;
     bit         need_data;
@@ -71,6 +72,7 @@ class litmus_hart;
   st_data_t     data_payload  [ST_PIPES];
 
   // DTLB and registers
+  tb_tlb_view_t tlb_view;
   logic [TLB_PORTS-1:0] tlb_miss;
   longint       refill_at;
   logic         refill;
@@ -81,6 +83,7 @@ class litmus_hart;
   // Statistics
   int unsigned  replays;
   int unsigned  flushes;
+  int unsigned  traps;
   int unsigned  tlb_misses;
 
   function new(int id, tb_random rng, mem_model_e build);
@@ -102,6 +105,7 @@ class litmus_hart;
       st_valid[p]   = 1'b0;
       data_valid[p] = 1'b0;
     end
+    tlb_view    = '0;
     tlb_miss    = '0;
     refill_at   = -1;
     refill      = 1'b0;
@@ -128,6 +132,16 @@ class litmus_hart;
     results.delete();
   endfunction
 
+  // Identity map of one page, writable or read-only
+  function void map_page(int slot, paddr_t page, bit writable);
+    tlb_view[slot]          = '0;
+    tlb_view[slot].valid    = 1'b1;
+    tlb_view[slot].vpn      = vpn_t'(page >> PAGE_OFS_W);
+    tlb_view[slot].ppn      = ppn_t'(page >> PAGE_OFS_W);
+    tlb_view[slot].readable = 1'b1;
+    tlb_view[slot].writable = writable;
+  endfunction
+
   function bit program_done();
     return next_prog >= ops.size() && q.size() == 0 && group_valid == '0;
   endfunction
@@ -141,7 +155,7 @@ class litmus_hart;
   endfunction
 
   static function bit holds_sq(entry_t e);
-    return e.op.kind == LK_STORE || e.op.kind == LK_AMO;
+    return e.op.kind inside {LK_STORE, LK_SC, LK_AMO};
   endfunction
 
   function int find(rob_id_t rid);
@@ -157,7 +171,7 @@ class litmus_hart;
   function void writeback(wb_t wb, string port);
     int idx;
     idx = find(wb.rob_id);
-    if (idx < 0 || q[idx].op.reg_idx < 0 || q[idx].pdst != wb.pdst) begin
+    if (idx < 0 || q[idx].op.reg_idx < 0 || q[idx].op.fault || q[idx].pdst != wb.pdst) begin
       tb_error($sformatf("hart %0d: writeback on %s for rob %0d pdst %0d matches no load", id, port,
                          wb.rob_id, wb.pdst));
       return;
@@ -223,12 +237,49 @@ class litmus_hart;
     end
     flushes++;
     next_prog = q[idx].prog_idx;
+
+    // A trap skips the faulting operation, as its handler would
+    if (q[idx].trapped) begin
+      next_prog++;
+      traps++;
+    end
     while (q.size() > idx) void'(q.pop_back());
     for (int p = 0; p < LD_PIPES; p++) if (ld_valid[p] && find(ld_rob[p]) < 0) ld_valid[p] = 1'b0;
     for (int p = 0; p < ST_PIPES; p++) if (st_valid[p] && find(st_rob[p]) < 0) st_valid[p] = 1'b0;
     group_valid = '0;
     group.delete();
     litmus_note($sformatf("h%0d flush from rob %0d", id, rid));
+  endfunction
+
+  // Fences complete at the head, and so does a fault, which only the
+  // operations marked to fault may raise
+  function void head_completion(head_cmpl_t c);
+    exc_cause_e cause;
+    if (q.size() == 0 || c.rob_id != head_id) begin
+      tb_error($sformatf("hart %0d: head completion for rob %0d, which is not the head", id,
+                         c.rob_id));
+      return;
+    end
+    if (!c.exc) begin
+      if (q[0].op.kind != LK_FENCE) begin
+        tb_error($sformatf("hart %0d: head completion without exception for %s", id,
+                           describe(q[0])));
+      end else begin
+        q[0].completed = 1'b1;
+      end
+      return;
+    end
+    cause = (q[0].op.kind == LK_STORE) ? EXC_STORE_PAGE : EXC_LOAD_PAGE;
+    if (!q[0].op.fault || q[0].trapped) begin
+      tb_error($sformatf("hart %0d: exception %0d for %s, which must not fault", id, c.cause,
+                         describe(q[0])));
+    end else if (c.cause != cause || c.tval != q[0].va) begin
+      tb_error($sformatf("hart %0d: exception %0d tval %h for %s, expected %0d tval %h", id,
+                         c.cause, c.tval, describe(q[0]), cause, q[0].va));
+    end else begin
+      q[0].trapped = 1'b1;
+      litmus_note($sformatf("h%0d fault %s", id, describe(q[0])));
+    end
   endfunction
 
   function void observe(tb_sample_t s, tb_drive_t d);
@@ -263,22 +314,14 @@ class litmus_hart;
     for (int k = 0; k < CMPL_PORTS; k++) begin
       if (!s.st_cmpl_valid[k]) continue;
       idx = find(s.st_cmpl_rob_id[k]);
-      if (idx < 0 || q[idx].op.kind != LK_STORE || q[idx].completed) begin
+      if (idx < 0 || q[idx].op.kind != LK_STORE || q[idx].op.fault || q[idx].completed) begin
         tb_error($sformatf("hart %0d: store completion for rob %0d matches no store", id,
                            s.st_cmpl_rob_id[k]));
       end else begin
         q[idx].completed = 1'b1;
       end
     end
-    if (s.head_cmpl_valid) begin
-      if (s.head_cmpl.exc || q.size() == 0 || s.head_cmpl.rob_id != head_id ||
-          q[0].op.kind != LK_FENCE) begin
-        tb_error($sformatf("hart %0d: head completion for rob %0d exc %0b is not a fence at the head",
-                           id, s.head_cmpl.rob_id, s.head_cmpl.exc));
-      end else begin
-        q[0].completed = 1'b1;
-      end
-    end
+    if (s.head_cmpl_valid) head_completion(s.head_cmpl);
 
     apply_retire(d.ld_retire_cnt, d.st_retire_cnt);
     if (d.flush_valid) apply_flush(d.flush_rob_id);
@@ -320,11 +363,10 @@ class litmus_hart;
     int unsigned loads;
     int unsigned stores;
     best = -1;
+    if (q.size() > 0 && q[0].trapped) best = 0;
     foreach (q[i]) begin
-      if (q[i].replay_pending && q[i].replay_cycle <= tb_cycle + 1) begin
-        best = i;
-        break;
-      end
+      if (best >= 0) break;
+      if (q[i].replay_pending && q[i].replay_cycle <= tb_cycle + 1) best = i;
     end
     flush_next    = best >= 0;
     flush_next_id = (best >= 0) ? q[best].rob_id : '0;
@@ -361,8 +403,9 @@ class litmus_hart;
     e.wb_data        = '0;
     e.replay_pending = 1'b0;
     e.replay_cycle   = 0;
+    e.trapped        = 1'b0;
     e.need_load      = e.op.kind == LK_LOAD || e.op.kind == LK_LR;
-    e.need_addr      = e.op.kind == LK_STORE || e.op.kind == LK_AMO;
+    e.need_addr      = holds_sq(e);
     e.need_data      = e.need_addr;
     e.addr_cycle     = 0;
     e.data_cycle     = 0;
@@ -376,7 +419,8 @@ class litmus_hart;
   function disp_slot_t slot_of(entry_t e);
     disp_slot_t slot;
     slot        = '0;
-    slot.size   = SIZE_D;
+    slot.size   = e.op.kind inside {LK_LOAD, LK_STORE} ? e.op.size : SIZE_D;
+    slot.is_unsigned = e.op.kind == LK_LOAD && e.op.size != SIZE_D;
     slot.rob_id = e.rob_id;
     slot.pdst   = e.pdst;
     slot.pc     = 64'h8000_0000 + 64'(id * 'h1000) + 64'(e.prog_idx * 4);
@@ -386,6 +430,7 @@ class litmus_hart;
       LK_LOAD:  slot.op = OP_LOAD;
       LK_STORE: slot.op = OP_STORE;
       LK_LR:    slot.op = OP_LR;
+      LK_SC:    slot.op = OP_SC;
       LK_AMO: begin
         slot.op  = OP_AMO;
         slot.amo = AMO_SWAP;
@@ -429,15 +474,35 @@ class litmus_hart;
     return flush_next && tb_killed(rid, flush_next_id, head_id);
   endfunction
 
+  // Data of an SC that adds to a register waits for that register's value
+  function bit data_value(int idx, output xdata_t value);
+    litmus_op_t o;
+    o     = q[idx].op;
+    value = xdata_t'(o.value);
+    if (o.value_reg < 0) return 1;
+    if (results.exists(o.value_reg)) begin
+      value = xdata_t'(results[o.value_reg] + o.value);
+      return 1;
+    end
+    for (int i = 0; i < idx; i++) begin
+      if (q[i].op.reg_idx == o.value_reg && q[i].wb_count > 0) begin
+        value = q[i].wb_data + xdata_t'(o.value);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Any ready operation, in random order, so loads pass older loads and stores
   function int pick(int kind);
     int candidates[$];
     foreach (q[i]) begin
-      bit ready;
+      bit     ready;
+      xdata_t value;
       case (kind)
         0:       ready = q[i].need_load && q[i].addr_cycle <= tb_cycle + 1;
         1:       ready = q[i].need_addr && q[i].addr_cycle <= tb_cycle + 1;
-        default: ready = q[i].need_data && q[i].data_cycle <= tb_cycle + 1;
+        default: ready = q[i].need_data && q[i].data_cycle <= tb_cycle + 1 && data_value(i, value);
       endcase
       if (!ready || on_port(q[i].rob_id) || killed_next(q[i].rob_id)) continue;
       candidates.push_back(i);
@@ -493,9 +558,11 @@ class litmus_hart;
         int idx;
         idx = pick(2);
         if (idx >= 0) begin
+          xdata_t value;
+          void'(data_value(idx, value));
           data_valid[p]          = 1'b1;
           data_payload[p].sq_ptr = q[idx].sq_ptr;
-          data_payload[p].data   = xdata_t'(q[idx].op.value);
+          data_payload[p].data   = value;
           q[idx].need_data       = 1'b0;
         end
       end

@@ -30,6 +30,11 @@ class litmus_memory;
   } undo_t;
 
   typedef struct {
+    paddr_t      pa;
+    int unsigned bytes;
+  } guard_t;
+
+  typedef struct {
     longint due;
     paddr_t pa;
     xdata_t value;
@@ -81,7 +86,7 @@ class litmus_memory;
   csb_idx_t     done_id       [LITMUS_HARTS];
   line_addr_t   done_line     [LITMUS_HARTS];
 
-  // Atomics
+  // Atomics and the L1D's own view of each reservation
   bit           amo_pending   [LITMUS_HARTS];
   l1d_amo_req_t amo_req       [LITMUS_HARTS];
   bit           amo_busy      [LITMUS_HARTS];
@@ -89,6 +94,14 @@ class litmus_memory;
   l1d_amo_rsp_t amo_rsp       [LITMUS_HARTS];
   logic         amo_ready     [LITMUS_HARTS];
   logic         amo_rsp_valid [LITMUS_HARTS];
+  bit           resv_valid    [LITMUS_HARTS];
+  line_addr_t   resv_line     [LITMUS_HARTS];
+  bit           sc_seen       [LITMUS_HARTS];
+  bit           sc_lost       [LITMUS_HARTS];
+  line_addr_t   sc_line       [LITMUS_HARTS];
+
+  // Bytes that a hart has no plain store to
+  guard_t       guards        [LITMUS_HARTS][$];
 
   // Invalidations and idle
   logic         inv_valid     [LITMUS_HARTS];
@@ -103,6 +116,8 @@ class litmus_memory;
   int unsigned  invalidations;
   int unsigned  evictions;
   int unsigned  atomics;
+  int unsigned  sc_done;
+  int unsigned  sc_failed;
 
   function new(tb_random rng);
     this.rng = rng;
@@ -125,6 +140,9 @@ class litmus_memory;
       amo_busy[h]      = 1'b0;
       amo_ready[h]     = 1'b0;
       amo_rsp_valid[h] = 1'b0;
+      resv_valid[h]    = 1'b0;
+      sc_seen[h]       = 1'b0;
+      sc_lost[h]       = 1'b0;
       inv_valid[h]     = 1'b0;
       idle[h]          = 1'b1;
     end
@@ -142,10 +160,10 @@ class litmus_memory;
     evict_permille = rng.chance(30) ? rng.range(5, 60) : 0;
   endfunction
 
-  // Fresh lines for an iteration, zeroed and cached at random
-  function void set_lines(line_addr_t l[$], paddr_t locs[LITMUS_LOCS]);
+  // Fresh lines for an iteration, locations zeroed, lines cached at random
+  function void set_lines(line_addr_t l[$], paddr_t locs[$], int unsigned sizes[$]);
     lines = l;
-    foreach (locs[i]) mem.write_value(locs[i], 64'd0, 8);
+    foreach (locs[i]) mem.write_value(locs[i], 64'd0, sizes[i]);
     foreach (lines[i]) begin
       for (int h = 0; h < LITMUS_HARTS; h++) if (rng.chance(50)) present[h][lines[i]] = 1'b1;
     end
@@ -217,6 +235,32 @@ class litmus_memory;
     end
   endfunction
 
+  // An SC may be sent only while the reservation of its LR holds. The L1D
+  // fails it when the line is lost from its first cycle on the channel.
+  function void watch_reservation(int h, tb_sample_t s, tb_drive_t d);
+    line_addr_t line;
+    bit         lost_now;
+    line     = s.l1d_amo.paddr[PA_W-1:LINE_OFS_W];
+    lost_now = d.l1d_inv_valid && d.l1d_inv_line == line;
+    if (s.l1d_amo_valid && s.l1d_amo.kind == ATOM_SC && !sc_seen[h]) begin
+      if (!resv_valid[h] || resv_line[h] != line) begin
+        tb_error($sformatf("hart %0d: SC sent for line %h after its reservation was lost", h,
+                           line));
+      end
+      sc_seen[h] = 1'b1;
+      sc_line[h] = line;
+      sc_lost[h] = 1'b0;
+    end
+    if (d.l1d_inv_valid) begin
+      if (sc_seen[h] && sc_line[h] == d.l1d_inv_line) sc_lost[h] = 1'b1;
+      if (resv_valid[h] && resv_line[h] == d.l1d_inv_line) resv_valid[h] = 1'b0;
+    end
+    if (s.l1d_amo_valid && amo_ready[h] && s.l1d_amo.kind == ATOM_LR) begin
+      resv_valid[h] = 1'b1;
+      resv_line[h]  = line;
+    end
+  endfunction
+
   function void observe(int h, tb_sample_t s, tb_drive_t d);
     free_pulse[h] = 1'b0;
     for (int p = 0; p < LD_PIPES; p++) rsp_valid[h][p] = 1'b0;
@@ -256,6 +300,7 @@ class litmus_memory;
     end
 
     // Atomic accepted
+    watch_reservation(h, s, d);
     if (s.l1d_amo_valid && amo_ready[h]) begin
       if (amo_busy[h] || amo_pending[h]) begin
         tb_error($sformatf("hart %0d: L1D atomic while another is outstanding", h));
@@ -263,7 +308,6 @@ class litmus_memory;
       if (writes[h].size() != 0) begin
         tb_error($sformatf("hart %0d: L1D atomic with %0d writes not done", h, writes[h].size()));
       end
-      if (s.l1d_amo.kind == ATOM_SC) tb_error($sformatf("hart %0d: SC is not used here", h));
       amo_pending[h] = 1'b1;
       amo_req[h]     = s.l1d_amo;
       atomics++;
@@ -307,7 +351,14 @@ class litmus_memory;
     write_t w;
     w = writes[h].pop_front();
     for (int b = 0; b < LINE_BYTES; b++) begin
-      if (w.mask[b]) write_byte({w.line, 6'(b)}, w.data[8*b+:8]);
+      if (!w.mask[b]) continue;
+      foreach (guards[h][g]) begin
+        if ({w.line, 6'(b)} - guards[h][g].pa < paddr_t'(guards[h][g].bytes)) begin
+          tb_error($sformatf("hart %0d: line write to %h, which no plain store of this hart writes",
+                             h, {w.line, 6'(b)}));
+        end
+      end
+      write_byte({w.line, 6'(b)}, w.data[8*b+:8]);
     end
     take_line(h, w.line);
     done_valid[h] = 1'b1;
@@ -330,14 +381,26 @@ class litmus_memory;
       value = a.data;
       for (int unsigned i = 0; i < size; i++) write_byte(a.paddr + paddr_t'(i), value[8*i+:8]);
       take_line(h, a.paddr[PA_W-1:LINE_OFS_W]);
+    end else if (a.kind == ATOM_SC) begin
+      amo_rsp[h].sc_fail = sc_lost[h];
+      if (!sc_lost[h]) begin
+        value = a.data;
+        for (int unsigned i = 0; i < size; i++) write_byte(a.paddr + paddr_t'(i), value[8*i+:8]);
+        take_line(h, a.paddr[PA_W-1:LINE_OFS_W]);
+        sc_done++;
+      end else begin
+        sc_failed++;
+      end
+      sc_seen[h]    = 1'b0;
+      resv_valid[h] = 1'b0;
     end else begin
       present[h][a.paddr[PA_W-1:LINE_OFS_W]] = 1'b1;
     end
     amo_pending[h] = 1'b0;
     amo_busy[h]    = 1'b1;
     amo_due[h]     = tb_cycle + longint'(rng.range(1, 4));
-    litmus_note($sformatf("h%0d L1D %s performed pa %h old %0d", h, a.kind.name(), a.paddr,
-                          amo_rsp[h].data));
+    litmus_note($sformatf("h%0d L1D %s performed pa %h old %0d fail %0b", h, a.kind.name(),
+                          a.paddr, amo_rsp[h].data, amo_rsp[h].sc_fail));
   endfunction
 
   function void perform_inject(int idx);

@@ -13,13 +13,23 @@ class litmus_shape;
   string       name;
   string       variant;
   litmus_op_t  threads      [LITMUS_THREADS][$];
+  litmus_loc_t locs         [LITMUS_LOCS];
+  int unsigned loc_count;
   int unsigned regs;
   string       relaxed_key;
+  string       relaxed_more [$];
+  string       must_allow   [$];
+  string       must_forbid  [$];
+  bit          counting;
 
   function new(string name, string variant);
     this.name    = name;
     this.variant = variant;
     regs         = 0;
+    loc_count    = 2;
+    counting     = 1'b0;
+    relaxed_key  = "";
+    foreach (locs[l]) locs[l] = '{size: SIZE_D, offset: 0};
   endfunction
 
   function string title();
@@ -30,6 +40,7 @@ class litmus_shape;
     litmus_op_t o;
     o.kind    = kind;
     o.loc     = 0;
+    o.size    = SIZE_D;
     o.value   = 0;
     o.aq      = 1'b0;
     o.rl      = 1'b0;
@@ -37,7 +48,13 @@ class litmus_shape;
     o.succ    = '0;
     o.tso     = 1'b0;
     o.reg_idx = -1;
+    o.value_reg = -1;
+    o.fault   = 1'b0;
     return o;
+  endfunction
+
+  function int last_reg();
+    return int'(regs) - 1;
   endfunction
 
   function void load(int thread, int loc, bit aq = 0, bit use_lr = 0);
@@ -50,11 +67,24 @@ class litmus_shape;
     threads[thread].push_back(o);
   endfunction
 
-  function void store(int thread, int loc, longint value);
+  function void store(int thread, int loc, longint value, bit fault = 0);
     litmus_op_t o;
     o       = blank(LK_STORE);
     o.loc   = loc;
     o.value = value;
+    o.fault = fault;
+    threads[thread].push_back(o);
+  endfunction
+
+  // SC of a constant, or of a register plus value when value_reg is set
+  function void sc(int thread, int loc, longint value, int value_reg = -1);
+    litmus_op_t o;
+    o           = blank(LK_SC);
+    o.loc       = loc;
+    o.value     = value;
+    o.value_reg = value_reg;
+    o.reg_idx   = int'(regs);
+    regs++;
     threads[thread].push_back(o);
   endfunction
 
@@ -92,7 +122,7 @@ localparam logic [3:0] FenceW  = 4'b0001;
 localparam logic [3:0] FenceRW = 4'b0011;
 
 // Build one of the five shapes in one variant (plain, fence, tso, aqrl)
-function automatic litmus_shape litmus_build(string name, string variant);
+function automatic litmus_shape litmus_build_ordering(string name, string variant);
   litmus_shape s;
   bit          fence_on;
   bit          tso_on;
@@ -163,6 +193,184 @@ function automatic litmus_shape litmus_build(string name, string variant);
   return s;
 endfunction
 
+// Every shape and variant that has a test
+function automatic void litmus_catalog(output string names[$], output string variants[$]);
+  string orderings[5] = '{"MP", "SB", "LB", "IRIW", "2+2W"};
+  string kinds    [4] = '{"plain", "fence", "tso", "aqrl"};
+  names.delete();
+  variants.delete();
+  foreach (orderings[n]) begin
+    foreach (kinds[v]) begin
+      names.push_back(orderings[n]);
+      variants.push_back(kinds[v]);
+    end
+  end
+  for (int n = 0; n < 2; n++) begin
+    names.push_back(orderings[n]);
+    variants.push_back("byte");
+    names.push_back(orderings[n]);
+    variants.push_back("word");
+    names.push_back(orderings[n]);
+    variants.push_back("cross");
+  end
+  names.push_back("MP");
+  variants.push_back("fault");
+  names.push_back("CORR");
+  variants.push_back("plain");
+  names.push_back("CORW");
+  variants.push_back("plain");
+  names.push_back("COWR");
+  variants.push_back("plain");
+  names.push_back("COWW");
+  variants.push_back("plain");
+  names.push_back("LRSC");
+  variants.push_back("increment");
+  names.push_back("LRSC");
+  variants.push_back("store");
+endfunction
+
+// Value of a crossing word at offset 6: bytes 6 and 7 hold 1, bytes 8 and 9 hold 2
+localparam longint CrossValue = 64'h0002_0001;
+
+// Attempts per hart in the LR/SC increment shape
+localparam int LrscAttempts = 3;
+
+function automatic litmus_shape litmus_build(string name, string variant);
+  litmus_shape s;
+  mem_size_e   size;
+  int          x_offset;
+  int          y_offset;
+  longint      value;
+
+  if (variant inside {"plain", "fence", "tso", "aqrl"} &&
+      name inside {"MP", "SB", "LB", "IRIW", "2+2W"}) begin
+    return litmus_build_ordering(name, variant);
+  end
+  s = new(name, variant);
+
+  case (name)
+    "MP", "SB": begin
+      // Byte and word locations sit inside their slot, a crossing word
+      // straddles the slot's doubleword boundary
+      case (variant)
+        "byte": begin
+          size     = SIZE_B;
+          x_offset = 3;
+          y_offset = 5;
+          value    = 1;
+        end
+        "word": begin
+          size     = SIZE_W;
+          x_offset = 0;
+          y_offset = 4;
+          value    = 1;
+        end
+        "cross": begin
+          size     = SIZE_W;
+          x_offset = 6;
+          y_offset = 6;
+          value    = CrossValue;
+        end
+        default: begin
+          size     = SIZE_D;
+          x_offset = 0;
+          y_offset = 0;
+          value    = 1;
+        end
+      endcase
+
+      // Byte and word x and y may share a slot, so their bytes never overlap
+      s.locs[0] = '{size: size, offset: x_offset};
+      if (name == "SB" || variant != "cross") s.locs[1] = '{size: size, offset: y_offset};
+      if (name == "MP") begin
+        s.store(0, 0, value);
+        if (variant == "fault") begin
+          // The store to z faults on hart 0, whose page is read-only
+          s.loc_count = 3;
+          s.store(0, 2, 1, 1);
+        end
+        s.store(0, 1, 1);
+        s.load(1, 1);
+        if (variant == "fault") s.load(1, 2);
+        s.load(1, 0);
+        s.relaxed_key = (variant == "fault") ? "r0=1 r1=0 r2=0 x=1 y=1 z=0" :
+            $sformatf("r0=1 r1=0 x=%0h y=1", value);
+        if (variant == "cross") begin
+          s.relaxed_more.push_back("r0=1 r1=1 x=20001 y=1");
+          s.relaxed_more.push_back("r0=1 r1=20000 x=20001 y=1");
+        end
+      end else begin
+        for (int t = 0; t < 2; t++) begin
+          s.store(t, t, value);
+          s.load(t, 1 - t);
+        end
+        s.relaxed_key = $sformatf("r0=0 r1=0 x=%0h y=%0h", value, value);
+      end
+    end
+    "CORR": begin
+      s.store(0, 0, 1);
+      s.load(1, 0);
+      s.load(1, 0);
+      s.must_forbid.push_back("r0=1 r1=0 x=1 y=0");
+      s.must_allow.push_back("r0=0 r1=1 x=1 y=0");
+      s.must_allow.push_back("r0=1 r1=1 x=1 y=0");
+    end
+    "CORW": begin
+      s.load(0, 0);
+      s.store(0, 0, 1);
+      s.store(1, 0, 2);
+      s.must_forbid.push_back("r0=2 x=2 y=0");
+      s.must_forbid.push_back("r0=1 x=1 y=0");
+      s.must_allow.push_back("r0=2 x=1 y=0");
+      s.must_allow.push_back("r0=0 x=2 y=0");
+    end
+    "COWR": begin
+      s.store(0, 0, 1);
+      s.load(0, 0);
+      s.store(1, 0, 2);
+      s.must_forbid.push_back("r0=2 x=1 y=0");
+      s.must_forbid.push_back("r0=0 x=2 y=0");
+      s.must_allow.push_back("r0=1 x=2 y=0");
+      s.must_allow.push_back("r0=2 x=2 y=0");
+    end
+    "COWW": begin
+      s.store(0, 0, 1);
+      s.store(0, 0, 2);
+      s.load(1, 0);
+      s.load(1, 0);
+      s.must_forbid.push_back("r0=2 r1=1 x=2 y=0");
+      s.must_forbid.push_back("r0=0 r1=0 x=1 y=0");
+      s.must_allow.push_back("r0=1 r1=2 x=2 y=0");
+    end
+    default: begin
+      if (variant == "store") begin
+        // The store of hart 1 may land between the LR and the SC
+        s.load(0, 0, 0, 1);
+        s.sc(0, 0, 1);
+        s.store(1, 0, 2);
+        s.must_forbid.push_back("r0=0 r1=0 x=1 y=0");
+        s.must_allow.push_back("r0=0 r1=0 x=2 y=0");
+        s.must_allow.push_back("r0=0 r1=1 x=2 y=0");
+        s.must_allow.push_back("r0=2 r1=0 x=1 y=0");
+      end else begin
+        // Each SC writes the value of its LR plus one
+        s.counting = 1'b1;
+        for (int t = 0; t < 2; t++) begin
+          for (int i = 0; i < LrscAttempts; i++) begin
+            s.load(t, 0, 0, 1);
+            s.sc(t, 0, 1, s.last_reg());
+          end
+        end
+        s.must_allow.push_back({"r0=0 r1=0 r2=1 r3=0 r4=2 r5=0 r6=3 r7=0 r8=4 r9=0 r10=5 r11=0",
+                                " x=6 y=0"});
+        s.must_forbid.push_back({"r0=0 r1=0 r2=1 r3=0 r4=2 r5=0 r6=0 r7=0 r8=1 r9=0 r10=2 r11=0",
+                                 " x=3 y=0"});
+      end
+    end
+  endcase
+  return s;
+endfunction
+
 // ===========================================================================
 // Axiomatic enumeration
 // ===========================================================================
@@ -171,15 +379,26 @@ endfunction
 // outcome through the load value axiom. AMOs are single events, so their
 // atomicity holds by construction. RVTSO is RVWMO with the Ztso rules: every
 // load acquire-RCpc, every store release-RCpc, every AMO aq.rl.
+//
+// Each SC is enumerated both as a success, an event that writes, and as a
+// failure, which is no memory operation at all. A faulting access is left
+// out. An access that crosses a doubleword is split into the two parts that
+// the LSU performs, and the parts of one access are not ordered with each
+// other. RVWMO allows a finer split, so a tear inside one part would be
+// flagged here although the architecture allows it.
 class litmus_model;
 
   typedef struct {
     int         thread;
     int         po;
     litmus_op_t op;
+    int         cell_idx;
+    int         shift;
+    int         width;
   } event_t;
 
   mem_model_e  build;
+  litmus_shape shape;
   event_t      events   [$];
   bit          ordered  [$][$];
   int          order    [$];
@@ -187,6 +406,9 @@ class litmus_model;
   bit          allowed  [string];
   int unsigned orders_checked;
   int unsigned regs;
+  longint      sc_values[int];
+  int unsigned successes;
+  bit          count_broken;
 
   function new(mem_model_e build);
     this.build = build;
@@ -197,11 +419,15 @@ class litmus_model;
   endfunction
 
   static function bit writes(litmus_op_t o);
-    return o.kind == LK_STORE || o.kind == LK_AMO;
+    return o.kind == LK_STORE || o.kind == LK_SC || o.kind == LK_AMO;
+  endfunction
+
+  static function bit atomic_write(litmus_op_t o);
+    return o.kind == LK_SC || o.kind == LK_AMO;
   endfunction
 
   static function bit rcsc(litmus_op_t o);
-    return (o.kind == LK_LR || o.kind == LK_AMO) && (o.aq || o.rl);
+    return (o.kind == LK_LR || o.kind == LK_SC || o.kind == LK_AMO) && (o.aq || o.rl);
   endfunction
 
   static function bit in_set(litmus_op_t o, logic [3:0] set);
@@ -216,7 +442,7 @@ class litmus_model;
 
   function bit is_release(litmus_op_t o);
     if (build == MM_RVTSO) return writes(o) || o.rl;
-    return o.kind == LK_AMO && o.rl;
+    return (o.kind == LK_SC || o.kind == LK_AMO) && o.rl;
   endfunction
 
   function bit is_rcsc(litmus_op_t o);
@@ -224,14 +450,27 @@ class litmus_model;
     return rcsc(o);
   endfunction
 
-  // Preserved program order of a before b on one thread, without rule 3,
-  // which depends on the values read
+  // Preserved program order of a before b on one thread, without rules 2
+  // and 3, which depend on the values read
   function bit ppo(litmus_shape s, int thread, int a_po, int b_po);
     litmus_op_t a;
     litmus_op_t b;
     a = s.threads[thread][a_po];
     b = s.threads[thread][b_po];
     if (writes(b) && a.loc == b.loc) return 1;
+
+    // Not a rule, but implied by rule 3 and the load value axiom: a load
+    // after its own hart's AMO or SC with no store between reads it or a
+    // later write, so it follows it. The edge only prunes orders.
+    if (atomic_write(a) && reads(b) && a.loc == b.loc) begin
+      bit between;
+      between = 1'b0;
+      for (int m = a_po + 1; m < b_po; m++) begin
+        if (writes(s.threads[thread][m]) && s.threads[thread][m].loc == a.loc) between = 1'b1;
+      end
+      if (!between) return 1;
+    end
+
     for (int f = a_po + 1; f < b_po; f++) begin
       litmus_op_t m;
       m = s.threads[thread][f];
@@ -247,30 +486,64 @@ class litmus_model;
     return 0;
   endfunction
 
+  // Parts of one access: one, or two when it crosses a doubleword
+  function void add_events(int thread, int po, litmus_op_t o);
+    litmus_loc_t place;
+    int          bytes;
+    int          low;
+    place = shape.locs[o.loc];
+    bytes = int'(tb_bytes(place.size));
+    low   = (place.offset + bytes > 8) ? 8 - place.offset : bytes;
+    events.push_back('{thread: thread, po: po, op: o, cell_idx: 2 * o.loc, shift: 0, width: 8 * low});
+    if (low < bytes) begin
+      events.push_back('{thread: thread, po: po, op: o, cell_idx: 2 * o.loc + 1, shift: 8 * low,
+                         width: 8 * (bytes - low)});
+    end
+  endfunction
+
   function void enumerate(litmus_shape s);
-    events.delete();
-    ordered.delete();
-    order.delete();
-    placed.delete();
+    int sc_regs[$];
+    shape          = s;
     allowed.delete();
     orders_checked = 0;
+    count_broken   = 1'b0;
     regs           = s.regs;
     for (int t = 0; t < LITMUS_THREADS; t++) begin
-      foreach (s.threads[t][i]) begin
-        if (s.threads[t][i].kind == LK_FENCE) continue;
-        events.push_back('{thread: t, po: i, op: s.threads[t][i]});
-      end
+      foreach (s.threads[t][i]) if (s.threads[t][i].kind == LK_SC) sc_regs.push_back(s.threads[t][i].reg_idx);
     end
-    foreach (events[i]) begin
-      bit row[$];
-      foreach (events[j]) begin
-        row.push_back(events[i].thread == events[j].thread && events[i].po < events[j].po &&
-                      ppo(s, events[i].thread, events[i].po, events[j].po));
+
+    // One pass per choice of which SCs succeed
+    for (int mask = 0; mask < (1 << sc_regs.size()); mask++) begin
+      events.delete();
+      ordered.delete();
+      order.delete();
+      placed.delete();
+      sc_values.delete();
+      successes = 0;
+      foreach (sc_regs[k]) begin
+        sc_values[sc_regs[k]] = mask[k] ? 0 : 1;
+        if (mask[k]) successes++;
       end
-      ordered.push_back(row);
-      placed.push_back(1'b0);
+      for (int t = 0; t < LITMUS_THREADS; t++) begin
+        foreach (s.threads[t][i]) begin
+          litmus_op_t o;
+          o = s.threads[t][i];
+          if (o.kind == LK_FENCE || o.fault) continue;
+          if (o.kind == LK_SC && sc_values[o.reg_idx] != 0) continue;
+          add_events(t, i, o);
+        end
+      end
+      foreach (events[i]) begin
+        bit row[$];
+        foreach (events[j]) begin
+          row.push_back(events[i].thread == events[j].thread && events[i].po < events[j].po &&
+                        ppo(s, events[i].thread, events[i].po, events[j].po));
+        end
+        ordered.push_back(row);
+        placed.push_back(1'b0);
+      end
+      place();
     end
-    place();
   endfunction
 
   // Topological orders of the ppo graph, one event at a time
@@ -293,8 +566,8 @@ class litmus_model;
     end
   endfunction
 
-  // Load value axiom: the latest store to the location that precedes the
-  // load in memory order or in program order
+  // Load value axiom: the latest store to the cell_idx that precedes the load
+  // in memory order or in program order
   function int source(int load_pos);
     event_t l;
     int     best;
@@ -303,37 +576,63 @@ class litmus_model;
     foreach (order[p]) begin
       event_t w;
       w = events[order[p]];
-      if (p == load_pos || !writes(w.op) || w.op.loc != l.op.loc) continue;
+      if (p == load_pos || !writes(w.op) || w.cell_idx != l.cell_idx) continue;
       if (p < load_pos || (w.thread == l.thread && w.po < l.po)) best = p;
     end
     return best;
   endfunction
 
+  function longint part_of(longint value, event_t e);
+    longint mask;
+    mask = (e.width >= 64) ? -64'sd1 : (64'sd1 << e.width) - 1;
+    return (value >> e.shift) & mask;
+  endfunction
+
   function void evaluate();
     longint values [];
+    longint written[];
     int     from   [];
+    int     at     [];
+    longint cells  [LITMUS_CELLS];
     longint memory [LITMUS_LOCS];
     string  key;
-    values = new[regs];
-    from   = new[events.size()];
-    foreach (values[r]) values[r] = 0;
-    foreach (memory[l]) memory[l] = 0;
+    values  = new[regs];
+    written = new[events.size()];
+    from    = new[events.size()];
+    at      = new[events.size()];
+    foreach (values[r]) values[r] = sc_values.exists(r) ? sc_values[r] : 0;
+    foreach (cells[c]) cells[c] = 0;
     orders_checked++;
 
     foreach (order[p]) begin
       event_t e;
       e = events[order[p]];
+      at[order[p]]   = p;
       from[order[p]] = -1;
       if (reads(e.op)) begin
-        int src;
-        src = source(p);
+        int     src;
+        longint part;
+        src  = source(p);
+        part = 0;
+        if (src > p) begin
+          // Rule 3: a load never reads its own hart's later AMO or SC early
+          if (atomic_write(events[order[src]].op)) return;
+          part = part_of(events[order[src]].op.value, events[order[src]]);
+        end else if (src >= 0) begin
+          part = written[order[src]];
+        end
         from[order[p]] = (src < 0) ? -1 : order[src];
-        if (e.op.reg_idx >= 0) values[e.op.reg_idx] = (src < 0) ? 0 : events[order[src]].op.value;
+        if (e.op.reg_idx >= 0) values[e.op.reg_idx] |= part << e.shift;
       end
-      if (writes(e.op)) memory[e.op.loc] = e.op.value;
+      if (writes(e.op)) begin
+        longint full;
+        full = (e.op.value_reg >= 0) ? values[e.op.value_reg] + e.op.value : e.op.value;
+        written[order[p]] = part_of(full, e);
+        cells[e.cell_idx]     = written[order[p]];
+      end
     end
 
-    // Rule 3: same-address loads that read different stores keep their order
+    // Rule 2: same-address loads that read different stores keep their order
     foreach (order[p]) begin
       foreach (order[q]) begin
         event_t a;
@@ -343,27 +642,62 @@ class litmus_model;
         a = events[order[p]];
         b = events[order[q]];
         if (a.thread != b.thread || a.po > b.po || !reads(a.op) || !reads(b.op)) continue;
-        if (a.op.loc != b.op.loc || from[order[p]] == from[order[q]]) continue;
+        if (a.cell_idx != b.cell_idx || from[order[p]] == from[order[q]]) continue;
         between = 1'b0;
         foreach (events[k]) begin
           if (events[k].thread == a.thread && events[k].po > a.po && events[k].po < b.po &&
-              writes(events[k].op) && events[k].op.loc == a.op.loc)
+              writes(events[k].op) && events[k].cell_idx == a.cell_idx)
             between = 1'b1;
         end
         if (!between) return;
       end
     end
 
-    key = litmus_key(values, memory);
+    // Atomicity: no other hart writes the cell_idx between the store that the
+    // paired LR read and the successful SC
+    foreach (events[i]) begin
+      int lr;
+      int low;
+      if (events[i].op.kind != LK_SC) continue;
+      lr = -1;
+      foreach (events[k]) begin
+        if (events[k].thread == events[i].thread && events[k].op.kind == LK_LR &&
+            events[k].cell_idx == events[i].cell_idx && events[k].po < events[i].po)
+          lr = k;
+      end
+      if (lr < 0) return;
+      low = (from[lr] < 0) ? -1 : at[from[lr]];
+      foreach (events[k]) begin
+        if (events[k].thread != events[i].thread && writes(events[k].op) &&
+            events[k].cell_idx == events[i].cell_idx && at[k] > low && at[k] < at[i])
+          return;
+      end
+    end
+
+    foreach (memory[l]) memory[l] = cells[2*l] | (cells[2*l+1] << upper_shift(l));
+    if (shape.counting && memory[0] != longint'(successes)) count_broken = 1'b1;
+    key = litmus_key(values, memory, shape.loc_count);
     allowed[key] = 1'b1;
+  endfunction
+
+  // Bit position of the second part of a location
+  function int upper_shift(int loc);
+    litmus_loc_t place;
+    place = shape.locs[loc];
+    return 8 * (8 - place.offset);
   endfunction
 
 endclass
 
-function automatic string litmus_key(longint values[], longint memory[LITMUS_LOCS]);
+function automatic string litmus_key(longint values[], longint memory[LITMUS_LOCS],
+                                     int unsigned loc_count);
   string key;
+  string names[LITMUS_LOCS] = '{"x", "y", "z"};
   key = "";
-  foreach (values[r]) key = {key, $sformatf("r%0d=%0d ", r, values[r])};
-  key = {key, $sformatf("x=%0d y=%0d", memory[0], memory[1])};
+  foreach (values[r]) key = {key, $sformatf("r%0d=%0h ", r, values[r])};
+  for (int l = 0; l < int'(loc_count); l++) begin
+    if (l > 0) key = {key, " "};
+    key = {key, $sformatf("%s=%0h", names[l], memory[l])};
+  end
   return key;
 endfunction

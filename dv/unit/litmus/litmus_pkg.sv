@@ -11,15 +11,17 @@ package litmus_pkg;
   // Sizes and operations
   // ===========================================================================
 
-  localparam int unsigned LITMUS_HARTS   = 2;
-  localparam int unsigned LITMUS_THREADS = 4;
-  localparam int unsigned LITMUS_LOCS    = 2;
+  localparam int unsigned LITMUS_HARTS     = 2;
+  localparam int unsigned LITMUS_THREADS   = 4;
+  localparam int unsigned LITMUS_LOCS      = 3;
+  localparam int unsigned LITMUS_CELLS     = 2 * LITMUS_LOCS;
   localparam int unsigned LITMUS_TRACE_MAX = 4000;
 
   typedef enum int {
     LK_LOAD,
     LK_STORE,
     LK_LR,
+    LK_SC,
     LK_AMO,
     LK_FENCE
   } litmus_kind_e;
@@ -27,6 +29,7 @@ package litmus_pkg;
   typedef struct {
     litmus_kind_e kind;
     int           loc;
+    mem_size_e    size;
     longint       value;
     bit           aq;
     bit           rl;
@@ -34,7 +37,15 @@ package litmus_pkg;
     logic [3:0]   succ;
     bit           tso;
     int           reg_idx;
+    int           value_reg;  // SC data is this register plus value, -1 for a constant
+    bit           fault;
   } litmus_op_t;
+
+  // Size and place of a location, the same for every access to it
+  typedef struct packed {
+    mem_size_e size;
+    int        offset;  // bytes from its doubleword-aligned slot
+  } litmus_loc_t;
 
   // ===========================================================================
   // Iteration trace

@@ -13,14 +13,15 @@ module tb_litmus
   localparam realtime HalfPeriod = 1.25ns;
   localparam longint MaxCycles = 2_000_000;
 
-  logic                                       clk_i;
-  logic                                       rst_ni;
-  bit                                         running;
-  litmus_bench                                bench;
-  tb_drive_t   [LITMUS_HARTS-1:0]             drive;
-  tb_drive_t   [LITMUS_HARTS-1:0]             applied;
-  tb_sample_t  [LITMUS_HARTS-1:0]             sample;
-  logic        [LITMUS_HARTS-1:0][TLB_PORTS-1:0] tlb_miss;
+  logic                                            clk_i;
+  logic                                            rst_ni;
+  bit                                              running;
+  litmus_bench                                     bench;
+  tb_drive_t          [LITMUS_HARTS-1:0]           drive;
+  wire tb_sample_t    [LITMUS_HARTS-1:0]           sample;
+  logic               [LITMUS_HARTS-1:0]           flush_valid;
+  tb_tlb_view_t       [LITMUS_HARTS-1:0]           tlb_view;
+  logic               [LITMUS_HARTS-1:0][TLB_PORTS-1:0] tlb_miss;
 
   initial clk_i = 1'b0;
   always #(HalfPeriod) clk_i = ~clk_i;
@@ -31,48 +32,9 @@ module tb_litmus
 
   for (genvar h = 0; h < LITMUS_HARTS; h++) begin : g_hart
 
-    logic                         disp_ready;
-    lq_ptr_t                      lq_tail;
-    sq_ptr_t                      sq_tail;
-    logic        [  LD_PIPES-1:0] ld_issue_ready;
-    logic        [  ST_PIPES-1:0] st_issue_ready;
-    logic        [  LD_PIPES-1:0] ld_wake_valid;
-    preg_t       [  LD_PIPES-1:0] ld_wake_pdst;
-    logic        [  LD_PIPES-1:0] ld_wb_valid;
-    wb_t         [  LD_PIPES-1:0] ld_wb;
-    logic        [  LD_PIPES-1:0] ld_cancel_valid;
-    preg_t       [  LD_PIPES-1:0] ld_cancel_pdst;
-    logic                         late_wb_valid;
-    wb_t                          late_wb;
-    logic        [CMPL_PORTS-1:0] st_cmpl_valid;
-    rob_id_t     [CMPL_PORTS-1:0] st_cmpl_rob_id;
-    logic                         head_cmpl_valid;
-    head_cmpl_t                   head_cmpl;
-    logic                         replay_valid;
-    rob_id_t                      replay_rob_id;
-    logic                         head_busy;
-    logic        [ TLB_PORTS-1:0] dtlb_req_valid;
-    dtlb_req_t   [ TLB_PORTS-1:0] dtlb_req;
-    dtlb_rsp_t   [ TLB_PORTS-1:0] dtlb_rsp;
-    logic        [  LD_PIPES-1:0] l1d_ld_req_valid;
-    l1d_ld_req_t [  LD_PIPES-1:0] l1d_ld_req;
-    logic        [  LD_PIPES-1:0] l1d_ld_tag_valid;
-    l1d_ld_tag_t [  LD_PIPES-1:0] l1d_ld_tag;
-    logic                         l1d_fill_ready;
-    logic                         l1d_wr_valid;
-    l1d_wr_t                      l1d_wr;
-    logic        [  ST_PIPES-1:0] l1d_pf_valid;
-    line_addr_t  [  ST_PIPES-1:0] l1d_pf_line;
-    logic                         l1d_amo_valid;
-    l1d_amo_req_t                 l1d_amo;
-    logic                         reg_rsp_valid;
-    xdata_t                       reg_rsp_rdata;
-
     // The ROB holds back a flush of its head while head_busy_o is high
-    always_comb begin
-      applied[h] = drive[h];
-      if (head_busy && drive[h].flush_rob_id == drive[h].rob_head_id) applied[h].flush_valid = 1'b0;
-    end
+    assign flush_valid[h] = drive[h].flush_valid &&
+        !(sample[h].head_busy && drive[h].flush_rob_id == drive[h].rob_head_id);
 
     hw_lsu #(
         .MemModel(MemModel)
@@ -81,61 +43,61 @@ module tb_litmus
         .rst_ni             (rst_ni),
         .disp_valid_i       (drive[h].disp_valid),
         .disp_slot_i        (drive[h].disp_slot),
-        .disp_ready_o       (disp_ready),
-        .lq_tail_o          (lq_tail),
-        .sq_tail_o          (sq_tail),
+        .disp_ready_o       (sample[h].disp_ready),
+        .lq_tail_o          (sample[h].lq_tail),
+        .sq_tail_o          (sample[h].sq_tail),
         .ld_issue_valid_i   (drive[h].ld_issue_valid),
         .ld_issue_i         (drive[h].ld_issue),
-        .ld_issue_ready_o   (ld_issue_ready),
+        .ld_issue_ready_o   (sample[h].ld_issue_ready),
         .st_issue_valid_i   (drive[h].st_issue_valid),
         .st_issue_i         (drive[h].st_issue),
-        .st_issue_ready_o   (st_issue_ready),
+        .st_issue_ready_o   (sample[h].st_issue_ready),
         .st_data_valid_i    (drive[h].st_data_valid),
         .st_data_i          (drive[h].st_data),
-        .ld_wake_valid_o    (ld_wake_valid),
-        .ld_wake_pdst_o     (ld_wake_pdst),
-        .ld_wb_valid_o      (ld_wb_valid),
-        .ld_wb_o            (ld_wb),
-        .ld_cancel_valid_o  (ld_cancel_valid),
-        .ld_cancel_pdst_o   (ld_cancel_pdst),
-        .late_wb_valid_o    (late_wb_valid),
-        .late_wb_o          (late_wb),
-        .st_cmpl_valid_o    (st_cmpl_valid),
-        .st_cmpl_rob_id_o   (st_cmpl_rob_id),
-        .head_cmpl_valid_o  (head_cmpl_valid),
-        .head_cmpl_o        (head_cmpl),
+        .ld_wake_valid_o    (sample[h].ld_wake_valid),
+        .ld_wake_pdst_o     (sample[h].ld_wake_pdst),
+        .ld_wb_valid_o      (sample[h].ld_wb_valid),
+        .ld_wb_o            (sample[h].ld_wb),
+        .ld_cancel_valid_o  (sample[h].ld_cancel_valid),
+        .ld_cancel_pdst_o   (sample[h].ld_cancel_pdst),
+        .late_wb_valid_o    (sample[h].late_wb_valid),
+        .late_wb_o          (sample[h].late_wb),
+        .st_cmpl_valid_o    (sample[h].st_cmpl_valid),
+        .st_cmpl_rob_id_o   (sample[h].st_cmpl_rob_id),
+        .head_cmpl_valid_o  (sample[h].head_cmpl_valid),
+        .head_cmpl_o        (sample[h].head_cmpl),
         .rob_head_id_i      (drive[h].rob_head_id),
         .ld_retire_cnt_i    (drive[h].ld_retire_cnt),
         .st_retire_cnt_i    (drive[h].st_retire_cnt),
-        .flush_valid_i      (applied[h].flush_valid),
+        .flush_valid_i      (flush_valid[h]),
         .flush_rob_id_i     (drive[h].flush_rob_id),
-        .replay_valid_o     (replay_valid),
-        .replay_rob_id_o    (replay_rob_id),
-        .head_busy_o        (head_busy),
-        .dtlb_req_valid_o   (dtlb_req_valid),
-        .dtlb_req_o         (dtlb_req),
-        .dtlb_rsp_i         (dtlb_rsp),
+        .replay_valid_o     (sample[h].replay_valid),
+        .replay_rob_id_o    (sample[h].replay_rob_id),
+        .head_busy_o        (sample[h].head_busy),
+        .dtlb_req_valid_o   (sample[h].dtlb_req_valid),
+        .dtlb_req_o         (sample[h].dtlb_req),
+        .dtlb_rsp_i         (sample[h].dtlb_rsp),
         .dtlb_refill_i      (drive[h].dtlb_refill),
-        .l1d_ld_req_valid_o (l1d_ld_req_valid),
-        .l1d_ld_req_o       (l1d_ld_req),
-        .l1d_ld_tag_valid_o (l1d_ld_tag_valid),
-        .l1d_ld_tag_o       (l1d_ld_tag),
+        .l1d_ld_req_valid_o (sample[h].l1d_ld_req_valid),
+        .l1d_ld_req_o       (sample[h].l1d_ld_req),
+        .l1d_ld_tag_valid_o (sample[h].l1d_ld_tag_valid),
+        .l1d_ld_tag_o       (sample[h].l1d_ld_tag),
         .l1d_ld_rsp_valid_i (drive[h].l1d_ld_rsp_valid),
         .l1d_ld_rsp_i       (drive[h].l1d_ld_rsp),
         .l1d_mshr_free_i    (drive[h].l1d_mshr_free),
         .l1d_idle_i         (drive[h].l1d_idle),
         .l1d_fill_valid_i   (drive[h].l1d_fill_valid),
         .l1d_fill_i         (drive[h].l1d_fill),
-        .l1d_fill_ready_o   (l1d_fill_ready),
-        .l1d_wr_valid_o     (l1d_wr_valid),
-        .l1d_wr_o           (l1d_wr),
+        .l1d_fill_ready_o   (sample[h].l1d_fill_ready),
+        .l1d_wr_valid_o     (sample[h].l1d_wr_valid),
+        .l1d_wr_o           (sample[h].l1d_wr),
         .l1d_wr_ready_i     (drive[h].l1d_wr_ready),
         .l1d_wr_done_valid_i(drive[h].l1d_wr_done_valid),
         .l1d_wr_done_id_i   (drive[h].l1d_wr_done_id),
-        .l1d_pf_valid_o     (l1d_pf_valid),
-        .l1d_pf_line_o      (l1d_pf_line),
-        .l1d_amo_valid_o    (l1d_amo_valid),
-        .l1d_amo_o          (l1d_amo),
+        .l1d_pf_valid_o     (sample[h].l1d_pf_valid),
+        .l1d_pf_line_o      (sample[h].l1d_pf_line),
+        .l1d_amo_valid_o    (sample[h].l1d_amo_valid),
+        .l1d_amo_o          (sample[h].l1d_amo),
         .l1d_amo_ready_i    (drive[h].l1d_amo_ready),
         .l1d_amo_rsp_valid_i(drive[h].l1d_amo_rsp_valid),
         .l1d_amo_rsp_i      (drive[h].l1d_amo_rsp),
@@ -143,17 +105,14 @@ module tb_litmus
         .l1d_inv_line_i     (drive[h].l1d_inv_line),
         .reg_req_valid_i    (drive[h].reg_req_valid),
         .reg_req_i          (drive[h].reg_req),
-        .reg_rsp_valid_o    (reg_rsp_valid),
-        .reg_rsp_rdata_o    (reg_rsp_rdata)
+        .reg_rsp_valid_o    (sample[h].reg_rsp_valid),
+        .reg_rsp_rdata_o    (sample[h].reg_rsp_rdata)
     );
 
-    // DTLB with an identity map, missing where the hart model says so
-    always_comb begin
-      for (int p = 0; p < TLB_PORTS; p++) begin
-        dtlb_rsp[p]     = '0;
-        dtlb_rsp[p].hit = !tlb_miss[h][p];
-        dtlb_rsp[p].ppn = tlb_miss[h][p] ? '0 : dtlb_req[p].vpn[PPN_W-1:0];
-      end
+    // DTLB answer from the installed pages, missing where the hart model says so
+    for (genvar p = 0; p < TLB_PORTS; p++) begin : g_dtlb
+      assign sample[h].dtlb_rsp[p] =
+          tlb_miss[h][p] ? '0 : tb_tlb_lookup(tlb_view[h], sample[h].dtlb_req[p]);
     end
 
     tb_protocol_checker u_checker (
@@ -161,89 +120,49 @@ module tb_litmus
         .rst_ni            (rst_ni),
         .disp_valid_i      (drive[h].disp_valid),
         .disp_slot_i       (drive[h].disp_slot),
-        .disp_ready_o      (disp_ready),
-        .lq_tail_o         (lq_tail),
-        .sq_tail_o         (sq_tail),
+        .disp_ready_o      (sample[h].disp_ready),
+        .lq_tail_o         (sample[h].lq_tail),
+        .sq_tail_o         (sample[h].sq_tail),
         .ld_issue_valid_i  (drive[h].ld_issue_valid),
         .ld_issue_i        (drive[h].ld_issue),
-        .ld_issue_ready_o  (ld_issue_ready),
+        .ld_issue_ready_o  (sample[h].ld_issue_ready),
         .st_issue_valid_i  (drive[h].st_issue_valid),
         .st_issue_i        (drive[h].st_issue),
-        .st_issue_ready_o  (st_issue_ready),
-        .ld_wake_valid_o   (ld_wake_valid),
-        .ld_wake_pdst_o    (ld_wake_pdst),
-        .ld_wb_valid_o     (ld_wb_valid),
-        .ld_wb_o           (ld_wb),
-        .ld_cancel_valid_o (ld_cancel_valid),
-        .ld_cancel_pdst_o  (ld_cancel_pdst),
-        .late_wb_valid_o   (late_wb_valid),
-        .st_cmpl_valid_o   (st_cmpl_valid),
-        .head_cmpl_valid_o (head_cmpl_valid),
-        .head_cmpl_o       (head_cmpl),
+        .st_issue_ready_o  (sample[h].st_issue_ready),
+        .ld_wake_valid_o   (sample[h].ld_wake_valid),
+        .ld_wake_pdst_o    (sample[h].ld_wake_pdst),
+        .ld_wb_valid_o     (sample[h].ld_wb_valid),
+        .ld_wb_o           (sample[h].ld_wb),
+        .ld_cancel_valid_o (sample[h].ld_cancel_valid),
+        .ld_cancel_pdst_o  (sample[h].ld_cancel_pdst),
+        .late_wb_valid_o   (sample[h].late_wb_valid),
+        .st_cmpl_valid_o   (sample[h].st_cmpl_valid),
+        .head_cmpl_valid_o (sample[h].head_cmpl_valid),
+        .head_cmpl_o       (sample[h].head_cmpl),
         .rob_head_id_i     (drive[h].rob_head_id),
-        .flush_valid_i     (applied[h].flush_valid),
+        .flush_valid_i     (flush_valid[h]),
         .flush_rob_id_i    (drive[h].flush_rob_id),
         .flush_request_i   (drive[h].flush_valid),
-        .replay_valid_o    (replay_valid),
-        .head_busy_o       (head_busy),
-        .dtlb_req_valid_o  (dtlb_req_valid),
-        .dtlb_req_o        (dtlb_req),
-        .dtlb_rsp_i        (dtlb_rsp),
-        .l1d_ld_req_valid_o(l1d_ld_req_valid),
-        .l1d_ld_tag_valid_o(l1d_ld_tag_valid),
+        .replay_valid_o    (sample[h].replay_valid),
+        .head_busy_o       (sample[h].head_busy),
+        .dtlb_req_valid_o  (sample[h].dtlb_req_valid),
+        .dtlb_req_o        (sample[h].dtlb_req),
+        .dtlb_rsp_i        (sample[h].dtlb_rsp),
+        .l1d_ld_req_valid_o(sample[h].l1d_ld_req_valid),
+        .l1d_ld_tag_valid_o(sample[h].l1d_ld_tag_valid),
         .l1d_fill_valid_i  (drive[h].l1d_fill_valid),
         .l1d_fill_i        (drive[h].l1d_fill),
-        .l1d_fill_ready_o  (l1d_fill_ready),
-        .l1d_wr_valid_o    (l1d_wr_valid),
-        .l1d_wr_o          (l1d_wr),
+        .l1d_fill_ready_o  (sample[h].l1d_fill_ready),
+        .l1d_wr_valid_o    (sample[h].l1d_wr_valid),
+        .l1d_wr_o          (sample[h].l1d_wr),
         .l1d_wr_ready_i    (drive[h].l1d_wr_ready),
-        .l1d_pf_valid_o    (l1d_pf_valid),
-        .l1d_amo_valid_o   (l1d_amo_valid),
-        .l1d_amo_o         (l1d_amo),
+        .l1d_pf_valid_o    (sample[h].l1d_pf_valid),
+        .l1d_amo_valid_o   (sample[h].l1d_amo_valid),
+        .l1d_amo_o         (sample[h].l1d_amo),
         .l1d_amo_ready_i   (drive[h].l1d_amo_ready),
         .reg_req_valid_i   (drive[h].reg_req_valid),
-        .reg_rsp_valid_o   (reg_rsp_valid)
+        .reg_rsp_valid_o   (sample[h].reg_rsp_valid)
     );
-
-    always_comb begin
-      sample[h]                  = '0;
-      sample[h].disp_ready       = disp_ready;
-      sample[h].lq_tail          = lq_tail;
-      sample[h].sq_tail          = sq_tail;
-      sample[h].ld_issue_ready   = ld_issue_ready;
-      sample[h].st_issue_ready   = st_issue_ready;
-      sample[h].ld_wake_valid    = ld_wake_valid;
-      sample[h].ld_wake_pdst     = ld_wake_pdst;
-      sample[h].ld_wb_valid      = ld_wb_valid;
-      sample[h].ld_wb            = ld_wb;
-      sample[h].ld_cancel_valid  = ld_cancel_valid;
-      sample[h].ld_cancel_pdst   = ld_cancel_pdst;
-      sample[h].late_wb_valid    = late_wb_valid;
-      sample[h].late_wb          = late_wb;
-      sample[h].st_cmpl_valid    = st_cmpl_valid;
-      sample[h].st_cmpl_rob_id   = st_cmpl_rob_id;
-      sample[h].head_cmpl_valid  = head_cmpl_valid;
-      sample[h].head_cmpl        = head_cmpl;
-      sample[h].replay_valid     = replay_valid;
-      sample[h].replay_rob_id    = replay_rob_id;
-      sample[h].head_busy        = head_busy;
-      sample[h].dtlb_req_valid   = dtlb_req_valid;
-      sample[h].dtlb_req         = dtlb_req;
-      sample[h].dtlb_rsp         = dtlb_rsp;
-      sample[h].l1d_ld_req_valid = l1d_ld_req_valid;
-      sample[h].l1d_ld_req       = l1d_ld_req;
-      sample[h].l1d_ld_tag_valid = l1d_ld_tag_valid;
-      sample[h].l1d_ld_tag       = l1d_ld_tag;
-      sample[h].l1d_fill_ready   = l1d_fill_ready;
-      sample[h].l1d_wr_valid     = l1d_wr_valid;
-      sample[h].l1d_wr           = l1d_wr;
-      sample[h].l1d_pf_valid     = l1d_pf_valid;
-      sample[h].l1d_pf_line      = l1d_pf_line;
-      sample[h].l1d_amo_valid    = l1d_amo_valid;
-      sample[h].l1d_amo          = l1d_amo;
-      sample[h].reg_rsp_valid    = reg_rsp_valid;
-      sample[h].reg_rsp_rdata    = reg_rsp_rdata;
-    end
 
   end
 
@@ -254,10 +173,16 @@ module tb_litmus
   // Outputs are read before this edge updates them, inputs change after it
   always @(posedge clk_i) begin
     if (running) begin
+      tb_drive_t [LITMUS_HARTS-1:0] applied;
       tb_drive_t [LITMUS_HARTS-1:0] next;
+      applied = drive;
+      for (int h = 0; h < LITMUS_HARTS; h++) applied[h].flush_valid = flush_valid[h];
       bench.step(sample, applied, next);
       drive <= next;
-      for (int h = 0; h < LITMUS_HARTS; h++) tlb_miss[h] <= bench.harts[h].tlb_miss;
+      for (int h = 0; h < LITMUS_HARTS; h++) begin
+        tlb_miss[h] <= bench.harts[h].tlb_miss;
+        tlb_view[h] <= bench.harts[h].tlb_view;
+      end
     end
   end
 
@@ -271,6 +196,7 @@ module tb_litmus
     string verdict;
     drive    = '0;
     tlb_miss = '0;
+    for (int h = 0; h < LITMUS_HARTS; h++) tlb_view[h] = '0;
     rst_ni   = 1'b0;
     running  = 1'b0;
     bench    = new(MemModel);
