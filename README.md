@@ -142,14 +142,32 @@ the testbench's own count of the same events.
 
 ### Two-hart litmus tests
 
-Two LSU instances share one coherent memory model (`dv/unit/litmus`). Each
-shape runs 175 iterations with random timing in its plain form, with fences,
-with FENCE.TSO and with `.aq`/`.rl` (AMOSWAP.rl and LR.aq). For IRIW the two
-LSUs are the readers and the memory model injects the two writes. The
-allowed outcomes come from an axiomatic model of each build in the same
-testbench, checked first against the published tables. No forbidden
-outcome was seen. The table below gives the relaxed outcome of the plain
-shapes, as reported by `make test` (`litmus/*`).
+Two LSU instances share one coherent memory model (`dv/unit/litmus`), and
+each test runs 175 iterations of one shape with random timing. The ordering
+shapes MP, SB, LB, IRIW and 2+2W run plain, with fences, with FENCE.TSO and
+with `.aq`/`.rl` (AMOSWAP.rl and LR.aq). For IRIW the two LSUs are the
+readers and the memory model injects the two writes. MP and SB also run with
+byte and word accesses (in a quarter of the iterations x and y share a
+doubleword) and with a word that crosses a doubleword. The coherence shapes
+CoRR, CoRW, CoWR and CoWW put every access on one doubleword, from one hart
+or from both. In `lrsc_increment` each hart runs three LR and SC pairs on one
+counter, each SC writing its LR's value plus one, and the final count must
+equal the number of SCs that returned success. In `lrsc_store` the other hart
+stores to the reserved doubleword. In `mp_fault` the writer also stores to a
+location z on a page that is read-only for it, and the reader loads z.
+
+The allowed outcomes come from an axiomatic model of each build in the same
+testbench. It is checked first against the published tables and against
+outcomes of the coherence and LR/SC shapes worked out by hand. Each SC is
+enumerated both as a success and as a failure, and a successful SC must meet
+the atomicity axiom. A faulting access takes no part in the outcome, and a
+crossing access is split into the two doubleword parts that the LSU
+performs. The memory model fails an SC whose line leaves the L1D while the
+SC is on the atomic channel. It reports an error for an SC sent after an
+invalidation of its reserved line, and for a line write to bytes of a
+location that the writing hart has no plain store to. No forbidden outcome
+was seen. The table below gives the relaxed outcome of the ordering shapes,
+as reported by `make test` (`litmus/*`).
 
 | Shape | RVWMO | RVTSO |
 |---|---|---|
@@ -158,6 +176,28 @@ shapes, as reported by `make test` (`litmus/*`).
 | LB | allowed, not seen | forbidden, not seen |
 | IRIW | allowed, not seen | forbidden, not seen |
 | 2+2W | allowed, not seen | forbidden, not seen |
+| MP, bytes | allowed, seen | forbidden, not seen |
+| MP, words | allowed, seen | forbidden, not seen |
+| MP, crossing word | allowed, not seen | forbidden, not seen |
+| MP with a fault | allowed, not seen | forbidden, not seen |
+| SB, bytes | allowed, seen | allowed, seen |
+| SB, words | allowed, seen | allowed, seen |
+| SB, crossing words | allowed, not seen | allowed, not seen |
+
+The outcomes of the other new shapes are given in the table below, with the
+number of allowed outcomes and how many of them each build showed.
+
+| Test | Allowed | Seen, RVWMO | Seen, RVTSO | Notes |
+|---|---|---|---|---|
+| `corr` | 3 | 3 | 3 | |
+| `corw` | 3 | 3 | 3 | |
+| `cowr` | 3 | 2 | 2 | the load never read the other hart's store |
+| `coww` | 6 | 6 | 5 | |
+| `lrsc_increment` | 847 | 26 | 26 | 151 SCs failed in the L1D (RVWMO) |
+| `lrsc_store` | 4 | 4 | 4 | an SC failed after its LR read 0 in 87 iterations |
+| `mp_cross` | 8 and 5 | 4 | 4 | x read with only its low half written, in both builds |
+| `sb_cross` | 16 | 5 | 5 | |
+| `mp_fault` | 4 and 3 | 3 | 3 | every iteration took the fault |
 
 ### Spike traces
 
@@ -281,11 +321,16 @@ Each entry below is one known issue, with its reason.
    reused before the load's next pass reaches L2.
 10. A violation candidate that a flush kills in S3 is dropped with its
     store-set training.
-11. The litmus tests use doubleword accesses, AMOSWAP and LR only, with no
-    SC, fault or same-address pair in one hart, and the memory model
-    performs writes in acceptance order. Under RVWMO the relaxed outcomes of
-    LB, IRIW and 2+2W were not seen, because stores reach the L1D only after
-    retirement.
+11. The litmus memory model performs each hart's writes in acceptance order.
+    Under RVWMO the relaxed outcomes of LB, IRIW and 2+2W were not seen,
+    because stores reach the L1D only after retirement, and neither were
+    those of MP with a crossing word or with a fault. The axiomatic model
+    splits a crossing access into its two doubleword parts, as the LSU
+    performs it, which is stricter than RVWMO's split into any parts, and no
+    litmus access crosses a line or a page. The only fault is a store page
+    fault, the only AMO is AMOSWAP, and LR and SC are doublewords. The LR/SC
+    shapes run a fixed number of attempts, so a retry loop's forward
+    progress is not tested.
 12. The Spike traces run on one hart with no invalidation, forced SC failure
     or flush of a reservation, so they never show a failing SC.
 13. The SQ and LQ unit testbenches record where the specification leaves an
