@@ -450,7 +450,7 @@ class litmus_bench;
              memory.hits, memory.misses, memory.refusals, memory.writes_done,
              memory.invalidations, memory.evictions, memory.atomics, replays, flushes);
     if (memory.sc_done + memory.sc_failed != 0 || traps != 0 || shape.counting) begin
-      $display("INFO  SC: %0d performed, %0d failed in the L1D, %0d successes counted; %0d traps",
+      $display("INFO  %0d SCs performed and %0d failed in the L1D, %0d successes counted, %0d traps",
                memory.sc_done, memory.sc_failed, sc_successes, traps);
     end
   endfunction

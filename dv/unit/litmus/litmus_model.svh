@@ -229,7 +229,8 @@ function automatic void litmus_catalog(output string names[$], output string var
   variants.push_back("store");
 endfunction
 
-// Value of a crossing word at offset 6: bytes 6 and 7 hold 1, bytes 8 and 9 hold 2
+// Crossing word at offset 6, whose low half (bytes 6 and 7) holds 1 and whose
+// high half (bytes 8 and 9) holds 2
 localparam longint CrossValue = 64'h0002_0001;
 
 // Attempts per hart in the LR/SC increment shape
@@ -459,9 +460,9 @@ class litmus_model;
     b = s.threads[thread][b_po];
     if (writes(b) && a.loc == b.loc) return 1;
 
-    // Not a rule, but implied by rule 3 and the load value axiom: a load
-    // after its own hart's AMO or SC with no store between reads it or a
-    // later write, so it follows it. The edge only prunes orders.
+    // This edge is no ppo rule and only prunes orders. A load after its own
+    // hart's AMO or SC, with no store between, reads that write or a later
+    // one, so rule 3 and the load value axiom already place it after.
     if (atomic_write(a) && reads(b) && a.loc == b.loc) begin
       bit between;
       between = 1'b0;
@@ -486,7 +487,7 @@ class litmus_model;
     return 0;
   endfunction
 
-  // Parts of one access: one, or two when it crosses a doubleword
+  // One part, or two for an access that crosses a doubleword
   function void add_events(int thread, int po, litmus_op_t o);
     litmus_loc_t place;
     int          bytes;
@@ -566,7 +567,7 @@ class litmus_model;
     end
   endfunction
 
-  // Load value axiom: the latest store to the cell_idx that precedes the load
+  // Load value axiom: the latest store to the cell that precedes the load
   // in memory order or in program order
   function int source(int load_pos);
     event_t l;
@@ -615,7 +616,7 @@ class litmus_model;
         src  = source(p);
         part = 0;
         if (src > p) begin
-          // Rule 3: a load never reads its own hart's later AMO or SC early
+          // Rule 3 keeps a load from reading its own hart's later AMO or SC
           if (atomic_write(events[order[src]].op)) return;
           part = part_of(events[order[src]].op.value, events[order[src]]);
         end else if (src >= 0) begin
@@ -632,7 +633,7 @@ class litmus_model;
       end
     end
 
-    // Rule 2: same-address loads that read different stores keep their order
+    // Rule 2 keeps same-address loads that read different stores in order
     foreach (order[p]) begin
       foreach (order[q]) begin
         event_t a;
@@ -653,8 +654,8 @@ class litmus_model;
       end
     end
 
-    // Atomicity: no other hart writes the cell_idx between the store that the
-    // paired LR read and the successful SC
+    // Atomicity forbids a write of another hart to the cell between the
+    // store that the paired LR read and the successful SC
     foreach (events[i]) begin
       int lr;
       int low;
