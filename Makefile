@@ -8,7 +8,7 @@ FILELIST  := rtl/hw_lsu.f
 export TMPDIR ?= /tmp
 
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants model synth clean
+.PHONY: all lint test build elab mutants model synth clean
 
 all: lint test elab
 
@@ -16,24 +16,23 @@ all: lint test elab
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: lint-verilator lint-slang
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
-lint-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  echo "verilator lint $$b"; \
-	  verilator --lint-only -Wall -Wno-MULTITOP rtl/lint_waivers.vlt -f $(FILELIST) \
-	    --top-module hw_lsu -GMemModel=$$( [ $$b = RVTSO ] && echo 1 || echo 0 ); \
-	done
+lint-verilator-%:
+	@echo "verilator lint $*"
+	@verilator --lint-only -Wall -Wno-MULTITOP rtl/lint_waivers.vlt -f $(FILELIST) \
+	  --top-module hw_lsu -GMemModel=$(if $(filter RVTSO,$*),1,0)
 
-lint-slang:
-	@set -e; for b in $(BUILDS); do \
-	  echo "slang $$b"; \
-	  slang --quiet -f $(FILELIST) --top hw_lsu -G MemModel=hw_lsu_pkg::MM_$$b; \
-	done
+lint-slang-%:
+	@echo "slang $*"
+	@slang --quiet -f $(FILELIST) --top hw_lsu -G MemModel=hw_lsu_pkg::MM_$*
 
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+
+build:
+	$(MAKE) -C dv build BUILD_DIR=$(abspath $(BUILD_DIR))/dv
 
 test:
 	$(MAKE) -C dv test BUILD_DIR=$(abspath $(BUILD_DIR))/dv
@@ -42,17 +41,19 @@ test:
 # Elaboration checks
 # -----------------------------------------------------------------------------
 
-elab:
-	@set -e; for b in $(BUILDS); do \
-	  scripts/elab.sh $$b $(BUILD_DIR)/elab; \
-	done
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@scripts/elab.sh $* $(BUILD_DIR)/elab
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 
+# Each mutant starts from the objects of the product model of its build
 mutants:
-	scripts/mutants.sh run $(BUILD_DIR)/mutants
+	$(MAKE) -C dv $(foreach b,$(BUILDS),$(abspath $(BUILD_DIR))/dv/$(b)/Vtb) BUILD_DIR=$(abspath $(BUILD_DIR))/dv
+	scripts/mutants.sh run $(BUILD_DIR)/mutants $(BUILD_DIR)/dv
 
 # -----------------------------------------------------------------------------
 # Synthesis and pre-placement timing of both builds, outside CI

@@ -21,15 +21,36 @@ TB_DEPS   := $(TB_FILES) $(wildcard tb/*.svh tests/*.svh)
 
 # The generated C++ is large, so it is compiled without optimization, and
 # with clang where there is one, which compiles it in about two thirds of the
-# time that g++ takes. Clang takes coroutines from C++20 without a flag.
+# time that g++ takes. Clang takes coroutines from C++20 without a flag. Clang
+# instantiates the templates of the precompiled header once, in the header,
+# because otherwise every file spends about two seconds on them.
 CLANG     := $(firstword $(foreach c,clang++ clang++-19 clang++-14,$(shell command -v $(c))))
 CXX_FLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
-             $(if $(CLANG),CXX=$(CLANG) CFG_CXXFLAGS_COROUTINES=-std=c++20)
+             $(if $(CLANG),CXX=$(CLANG) CFG_CXXFLAGS_COROUTINES=-std=c++20 \
+             CFG_CXXFLAGS_PCH='-c -x c++-header -fpch-instantiate-templates')
 
 # Random initial values are used only where a test asks for them
-VFLAGS    := --binary --timing --assert --timescale 1ns/1ps --x-initial unique \
-             --x-assign unique -j $(JOBS) --top-module tb_top -o Vtb \
-             -MAKEFLAGS "$(CXX_FLAGS)"
+VFLAGS    := --main --exe --timing --assert --timescale 1ns/1ps --x-initial unique \
+             --x-assign unique -j $(JOBS) --output-groups 0 --top-module tb_top -o Vtb
+
+# -----------------------------------------------------------------------------
+# Model build
+# -----------------------------------------------------------------------------
+
+# $(call model,MDIR,PREFIX,VERILATOR ARGUMENTS,COMPILER ARGUMENTS)
+#
+# Verilator writes every file on each run, so it writes into gen/ and only the
+# files whose text changed are copied into the model folder. The C++ of a
+# model folder seeded with another model's objects is then recompiled only
+# where it differs, which is how a mutant reuses the product model.
+define model
+	@mkdir -p $(1)/gen
+	@cd $(ROOT) && $(VERILATOR) $(3) -Mdir $(1)/gen > $(1)/build.log 2>&1 \
+	  || { tail -40 $(1)/build.log; exit 1; }
+	@for f in $(1)/gen/*; do cmp -s $$f $(1)/$${f##*/} || cp $$f $(1)/; done
+	+@$(MAKE) -s -C $(1) -f $(2).mk $(CXX_FLAGS) $(4) >> $(1)/build.log 2>&1 \
+	  || { tail -40 $(1)/build.log; exit 1; }
+endef
 
 .PHONY: build test clean
 
@@ -41,14 +62,12 @@ include $(wildcard unit/*/unit.mk)
 build: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/Vtb) $(UNIT_BINS)
 
 $(BUILD_DIR)/%/Vtb: $(TB_DEPS) $(RTL_FILES) $(RTL_LIST) Makefile
-	@mkdir -p $(BUILD_DIR)/$*
 	@echo "verilator $*"
-	@cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(RTL_WAIVE) -f rtl/hw_lsu.f -Idv/tb -Idv/tests \
-	  $(addprefix dv/,$(TB_FILES)) -GMemModel="$(MM_$*)" -Mdir $(BUILD_DIR)/$* \
-	  > $(BUILD_DIR)/$*/build.log 2>&1 || { tail -40 $(BUILD_DIR)/$*/build.log; exit 1; }
+	$(call model,$(BUILD_DIR)/$*,Vtb_top,$(VFLAGS) $(RTL_WAIVE) -f rtl/hw_lsu.f -Idv/tb -Idv/tests \
+	  $(addprefix dv/,$(TB_FILES)) -GMemModel="$(MM_$*)")
 
 test:
-	@$(MAKE) --no-print-directory -j 4 build
+	@$(MAKE) --no-print-directory -j $(JOBS) build
 	@./run_tests.sh $(BUILD_DIR) tests/test_list.txt tests/known_issues.txt $(BUILDS)
 
 clean:

@@ -14,7 +14,9 @@ timeout_s=${TEST_TIMEOUT:-600}
 logs=$build_dir/logs
 mkdir -p "$logs"
 
-# One simulation, its verdict taken from the PASS line of its log
+# One simulation, its verdict taken from the PASS line of its log. The time
+# limit is on processor time, with a wall-clock limit three times longer for
+# a run that hangs asleep, so that a loaded machine does not fail a test.
 # A name unit/test runs the unit testbench of that unit
 # A name test.N runs test again under the seed of its own line
 run_one() {
@@ -30,7 +32,7 @@ run_one() {
     test=${test#*/}
   fi
   local start=$SECONDS
-  timeout "$timeout_s" "$binary" +TEST="$test" +SEED="$seed" "$@" > "$log" 2>&1
+  (ulimit -t "$timeout_s"; timeout $((3 * timeout_s)) "$binary" +TEST="$test" +SEED="$seed" "$@") > "$log" 2>&1
   local rc=$?
   local verdict=FAIL
   if [ $rc -eq 0 ] && grep -q "^PASS $test $build" "$log"; then
@@ -50,7 +52,11 @@ for build in "${builds[@]}"; do
     echo "$build $name $seed${extra:+ $extra}" >> "$jobs_file"
   done
 done
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$jobs_file"
+# Longest tests first, so that none of them starts last
+long_tests='^(target1_hit_mix|random_mix([.][0-9]+)?|predictor_modes|dr7_head_flush|reset_traffic([.][0-9]+)?|dr6_committed_flush|dr2_wake_window|dr13_line_writes|dr11_store_miss|target2_store_stream|dr9_dispatch_flush)$'
+awk -v long="$long_tests" '$2 ~ long' "$jobs_file" > "$jobs_file.order"
+awk -v long="$long_tests" '$2 !~ long' "$jobs_file" >> "$jobs_file.order"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$jobs_file.order"
 
 passed=0
 failed=0

@@ -5,8 +5,10 @@
 # Usage: mutants.sh draw N SEED [UNIT]
 #                                  add N rows (half control, half data) to the table,
 #                                  drawn from one unit's lines when UNIT is given
-#        mutants.sh run BUILD_DIR  run every row whose unit is listed in ci_units.txt,
-#                                  except the rows in pending.txt
+#        mutants.sh run BUILD_DIR MODEL_DIR
+#                                  run every row whose unit is listed in ci_units.txt,
+#                                  except the rows in pending.txt, seeding each build
+#                                  with the product model of MODEL_DIR
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -87,7 +89,7 @@ draw() {
 
 # One mutant: copy the RTL and testbench, plant the fault, build, run its test
 run_one() {
-  local out=$1 id=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local models=$1 out=$2 id=$3 file=$4 line=$5 old=$6 new=$7 test=$8
   local copy=$out/$id at seed plusargs build=RVWMO
   if [[ "$test" == *:* ]]; then
     build=${test#*:}
@@ -112,32 +114,48 @@ run_one() {
     echo "$id: NOT RUN, test $test is not in the test list"
     return
   fi
-  if ! make -s -C "$copy/dv" "$copy/sim/$build/Vtb" BUILD_DIR="$copy/sim" JOBS=2 > "$copy/build.log" 2>&1; then
+
+  # The product model's objects are copied in with their dates, so only the
+  # generated files that the fault changes are compiled again. The compiler's
+  # dependency files name the product folder, and they must name the copy, or
+  # a changed header would not rebuild the objects that include it.
+  mkdir -p "$copy/build/dv/$build"
+  find "$models/$build" -maxdepth 1 -type f -exec cp -a -t "$copy/build/dv/$build" {} +
+  sed -i "s|$models/$build/||g" "$copy/build/dv/$build"/*.d
+  if ! make -s -j 2 -C "$copy/dv" "$copy/build/dv/$build/Vtb" BUILD_DIR="$copy/build/dv" JOBS=2 > "$copy/build.log" 2>&1; then
     echo "$id: NOT RUN, the mutant does not build"
     return
   fi
+
+  # The limit is on processor time so that a loaded machine does not end a run.
+  # A run stopped by either limit has not decided the mutant.
+  local status=0
   # shellcheck disable=SC2086
-  if timeout 600 "$copy/sim/$build/Vtb" +TEST="$test" +SEED="$seed" $plusargs > "$copy/run.log" 2>&1 &&
-     grep -q "^PASS $test" "$copy/run.log"; then
+  (ulimit -t 600; timeout 1800 "$copy/build/dv/$build/Vtb" +TEST="$test" +SEED="$seed" $plusargs) \
+    > "$copy/run.log" 2>&1 || status=$?
+  if [ $status -eq 124 ] || [ $status -eq 152 ]; then
+    echo "$id: NOT RUN, $test timed out on $build"
+  elif [ $status -eq 0 ] && grep -q "^PASS $test" "$copy/run.log"; then
     echo "$id: SURVIVED $test on $build ($file:$at)"
   else
     echo "$id: killed by $test on $build ($file:$at)"
   fi
-  rm -rf "$copy/sim"
+  rm -rf "$copy/build"
 }
 export -f run_one
 
 run() {
-  local out=$1 results
+  local out=$1 models results
+  models=$(realpath "$2")
   mkdir -p "$out"
   out=$(realpath "$out")
   results=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do
       if grep -q "^$id[[:space:]]" "$pending"; then
         echo "$id: PENDING, $(grep "^$id[[:space:]]" "$pending" | cut -f2)" >&2
       elif grep -qx "$unit" "$ci_units"; then
-        printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$out" "$id" "$file" "$line" "$old" "$new" "$test"
+        printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$models" "$out" "$id" "$file" "$line" "$old" "$new" "$test"
       fi
-    done | xargs -0 -n 7 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _)
+    done | xargs -0 -n 8 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _)
   echo "$results" | sort -V
   local killed survived not_run
   killed=$(grep -c ': killed' <<<"$results" || true)
@@ -159,6 +177,6 @@ run() {
 
 case ${1:-} in
   draw) draw "$2" "$3" "${4:-}" ;;
-  run)  run "$2" ;;
-  *)    echo "usage: $0 draw N SEED [UNIT] | run BUILD_DIR"; exit 2 ;;
+  run)  run "$2" "$3" ;;
+  *)    echo "usage: $0 draw N SEED [UNIT] | run BUILD_DIR MODEL_DIR"; exit 2 ;;
 esac

@@ -7,15 +7,12 @@ LITMUS_DEPS  := $(LITMUS_FILES) $(wildcard unit/litmus/*.svh) tb/tb_pkg.sv \
                 tb/tb_protocol_checker.sv $(wildcard tb/*.svh)
 # Two instances at -O0 simulate about 270 cycles a second, so the model code
 # is compiled at -O1, which is about eight times faster for a longer build.
-LITMUS_FLAGS := $(subst OPT_GLOBAL=-O0,OPT_GLOBAL=-O1,$(subst OPT_FAST=-O0,OPT_FAST=-O1,\
-                $(subst --top-module tb_top,--top-module tb_litmus,$(VFLAGS))))
+LITMUS_FLAGS := $(subst --top-module tb_top,--top-module tb_litmus,$(VFLAGS))
 
 UNIT_BINS += $(BUILD_DIR)/unit_litmus/RVWMO/Vtb $(BUILD_DIR)/unit_litmus/RVTSO/Vtb
 
 $(BUILD_DIR)/unit_litmus/%/Vtb: $(LITMUS_DEPS) $(RTL_FILES) $(RTL_LIST) Makefile unit/litmus/unit.mk
-	@mkdir -p $(BUILD_DIR)/unit_litmus/$*
 	@echo "verilator litmus $*"
-	@cd $(ROOT) && $(VERILATOR) $(LITMUS_FLAGS) $(RTL_WAIVE) -f rtl/hw_lsu.f -Idv/tb \
-	  -Idv/unit/litmus dv/tb/tb_pkg.sv $(addprefix dv/,$(LITMUS_FILES)) dv/tb/tb_protocol_checker.sv \
-	  -GMemModel="$(MM_$*)" -Mdir $(BUILD_DIR)/unit_litmus/$* \
-	  > $(BUILD_DIR)/unit_litmus/$*/build.log 2>&1 || { tail -40 $(BUILD_DIR)/unit_litmus/$*/build.log; exit 1; }
+	$(call model,$(BUILD_DIR)/unit_litmus/$*,Vtb_litmus,$(LITMUS_FLAGS) $(RTL_WAIVE) -f rtl/hw_lsu.f \
+	  -Idv/tb -Idv/unit/litmus dv/tb/tb_pkg.sv $(addprefix dv/,$(LITMUS_FILES)) \
+	  dv/tb/tb_protocol_checker.sv -GMemModel="$(MM_$*)",OPT_FAST=-O1 OPT_GLOBAL=-O1)

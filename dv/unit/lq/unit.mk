@@ -11,9 +11,6 @@ LQ_VFLAGS   := $(subst --top-module tb_top,--top-module tb_lq_top,$(VFLAGS))
 UNIT_BINS   += $(BUILD_DIR)/unit_lq/RVWMO/Vtb $(BUILD_DIR)/unit_lq/RVTSO/Vtb
 
 $(BUILD_DIR)/unit_lq/%/Vtb: $(LQ_TB_DEPS) $(addprefix $(ROOT)/,$(LQ_RTL)) $(RTL_LIST)
-	@mkdir -p $(BUILD_DIR)/unit_lq/$*
 	@echo "verilator unit_lq $*"
-	@cd $(ROOT) && $(VERILATOR) $(LQ_VFLAGS) $(RTL_WAIVE) +incdir+rtl/include $(LQ_RTL) \
-	  -Idv/$(LQ_TB_DIR) $(addprefix dv/,$(LQ_TB_FILES)) -GMemModel="$(MM_$*)" \
-	  -Mdir $(BUILD_DIR)/unit_lq/$* > $(BUILD_DIR)/unit_lq/$*/build.log 2>&1 \
-	  || { tail -40 $(BUILD_DIR)/unit_lq/$*/build.log; exit 1; }
+	$(call model,$(BUILD_DIR)/unit_lq/$*,Vtb_lq_top,$(LQ_VFLAGS) $(RTL_WAIVE) +incdir+rtl/include \
+	  $(LQ_RTL) -Idv/$(LQ_TB_DIR) $(addprefix dv/,$(LQ_TB_FILES)) -GMemModel="$(MM_$*)")

@@ -12,10 +12,7 @@ UNIT_BINS     += $(SQ_UNIT_DIR)/RVWMO/Vtb $(SQ_UNIT_DIR)/RVTSO/Vtb
 # Neither unit has the MemModel parameter, so the build only selects the
 # committed store buffer stand-in of the testbench
 $(SQ_UNIT_DIR)/%/Vtb: $(SQ_UNIT_DEPS) $(RTL_LIST)
-	@mkdir -p $(SQ_UNIT_DIR)/$*
 	@echo "verilator unit_sq $*"
-	@cd $(ROOT) && $(VERILATOR) $(filter-out --top-module tb_top,$(VFLAGS)) --top-module tb_sq_top \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" \
-	  $(RTL_WAIVE) -f rtl/hw_lsu.f -Idv/tb -Idv/unit/sq $(SQ_UNIT_TB) \
-	  -GMemModel="$(MM_$*)" -Mdir $(SQ_UNIT_DIR)/$* \
-	  > $(SQ_UNIT_DIR)/$*/build.log 2>&1 || { tail -40 $(SQ_UNIT_DIR)/$*/build.log; exit 1; }
+	$(call model,$(SQ_UNIT_DIR)/$*,Vtb_sq_top,$(subst --top-module tb_top,--top-module tb_sq_top,$(VFLAGS)) \
+	  $(RTL_WAIVE) -f rtl/hw_lsu.f -Idv/tb -Idv/unit/sq $(SQ_UNIT_TB) -GMemModel="$(MM_$*)" \
+	  ,OPT_FAST=-O1 OPT_GLOBAL=-O1)
