@@ -29,7 +29,9 @@ CXX_FLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
              $(if $(CLANG),CXX=$(CLANG) CFG_CXXFLAGS_COROUTINES=-std=c++20 \
              CFG_CXXFLAGS_PCH='-c -x c++-header -fpch-instantiate-templates')
 
-# Random initial values are used only where a test asks for them
+# Random initial values are used only where a test asks for them. Output
+# groups are off because a group joins many generated files, and one changed
+# file would then recompile the whole group in a mutant build.
 VFLAGS    := --main --exe --timing --assert --timescale 1ns/1ps --x-initial unique \
              --x-assign unique -j $(JOBS) --output-groups 0 --top-module tb_top -o Vtb
 
