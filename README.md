@@ -302,8 +302,14 @@ Each entry below is one known issue, with its reason.
     `dv/unit/sq` and `dv/unit/lq`).
 14. Coverage, SymbiYosys proofs and layout are not built. The Murphi models
     were not rerun for this release and do not model the CSB hold-back.
-15. `.ci/run` took 23 minutes 19 seconds on the 8-core machine it was
-    measured on, against the ten-minute aim. The mutant builds take about 12
-    minutes and `make test` about 10, of which the litmus testbench, which
-    compiles two LSU instances, is the longest build. Row M6 of the mutant
-    table left it because its line is gone from the CSB.
+15. The ten-minute aim for `.ci/run` on 8 cores has not been shown. The last
+    run before the side-by-side targets and the shared mutant objects took
+    23 minutes 19 seconds on an 8-core machine. The runs of this release
+    were made on a clean clone with an empty HOME on an 8-core machine whose
+    load average stayed between 40 and 76 from other work, so their wall
+    times measure that load more than the flow. Processor time was measured
+    per part instead. Verilating the top-level testbench takes 36 s and
+    compiling its C++ takes 122 s. Row M1, which an assertion stops early,
+    takes 57 s to build and run, because only three generated files are
+    compiled again, and a whole `random_mix` run adds at most 35 s. Row M6 of the
+    mutant table left it because its line is gone from the CSB.
