@@ -311,5 +311,5 @@ Each entry below is one known issue, with its reason.
     per part instead. Verilating the top-level testbench takes 36 s and
     compiling its C++ takes 122 s. Row M1, which an assertion stops early,
     takes 57 s to build and run, because only three generated files are
-    compiled again, and a whole `random_mix` run adds at most 35 s. Row M6 of the
-    mutant table left it because its line is gone from the CSB.
+    compiled again, and a whole `random_mix` run adds at most 35 s. Row M6
+    of the mutant table left it because its line is gone from the CSB.
