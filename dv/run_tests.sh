@@ -52,6 +52,7 @@ for build in "${builds[@]}"; do
     echo "$build $name $seed${extra:+ $extra}" >> "$jobs_file"
   done
 done
+
 # Longest tests first, so that none of them starts last
 long_tests='^(target1_hit_mix|random_mix([.][0-9]+)?|predictor_modes|dr7_head_flush|reset_traffic([.][0-9]+)?|dr6_committed_flush|dr2_wake_window|dr13_line_writes|dr11_store_miss|target2_store_stream|dr9_dispatch_flush)$'
 awk -v long="$long_tests" '$2 ~ long' "$jobs_file" > "$jobs_file.order"
