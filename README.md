@@ -306,9 +306,11 @@ Each entry below is one known issue, with its reason.
     run before the side-by-side targets and the shared mutant objects took
     23 minutes 19 seconds on an 8-core machine. The runs of this release
     were made on a clean clone with an empty HOME on an 8-core machine whose
-    load average stayed between 40 and 76 from other work, so their wall
-    times measure that load more than the flow. Processor time was measured
-    per part instead. Verilating the top-level testbench takes 36 s and
+    load average stayed between 40 and 77 from other work, so their wall
+    times measure that load more than the flow, and neither run was left to
+    finish. The model build took 3012 s before the change (load 40 to 47)
+    and 2171 s after it (load 50 to 77). Processor time was measured per
+    part instead. Verilating the top-level testbench takes 36 s and
     compiling its C++ takes 122 s. Row M1, which an assertion stops early,
     takes 57 s to build and run, because only three generated files are
     compiled again, and a whole `random_mix` run adds at most 35 s. Row M6
