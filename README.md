@@ -308,8 +308,9 @@ Each entry below is one known issue, with its reason.
     were made on a clean clone with an empty HOME on an 8-core machine whose
     load average stayed between 40 and 77 from other work, so their wall
     times measure that load more than the flow, and neither run was left to
-    finish. The model build took 3012 s before the change (load 40 to 47)
-    and 2171 s after it (load 50 to 77). Processor time was measured per
+    finish its mutants. The model build took 3012 s before the change (load 40 to 47)
+    and 2171 s after it (load 50 to 77), and `make test` then took 1785 s
+    beside the mutants. Processor time was measured per
     part instead. Verilating the top-level testbench takes 36 s and
     compiling its C++ takes 122 s. Row M1, which an assertion stops early,
     takes 57 s to build and run, because only three generated files are
