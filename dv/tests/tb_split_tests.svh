@@ -20,7 +20,7 @@ class tb_split_tests extends tb_review_tests;
   localparam vpn_t        SplitVpn   = 52'h0_0007_5310_0;
   localparam ppn_t        SplitPpn   = 44'h0_0def_0000;
   localparam int unsigned PageBytes  = 4096;
-  localparam int unsigned FlushDelay = 12;
+  localparam int unsigned FlushDelay = 24;
 
   function new(tb_test_base host);
     super.new(host);
@@ -626,7 +626,7 @@ class tb_split_tests extends tb_review_tests;
   // Flush between the halves
   // ===========================================================================
 
-  // The head split access is flushed 0 to 11 cycles after it reaches the
+  // The head split access is flushed 0 to 23 cycles after it reaches the
   // head, a load and a store in turn. A round counts as between the halves
   // when the second page was looked up on pipe 0 before the flush and the
   // access had not completed.
