@@ -68,7 +68,8 @@ line is invalidated.
   access and misalignment faults, and a head-busy flag for atomics.
 - Loads and stores that cross a doubleword, executed at the ROB head as two
   aligned halves through pipe 0, with the second page translated there and
-  two CSB inserts at commit.
+  two CSB inserts at commit. A load that crosses a page first probes its
+  first page, so that no half reads the L1D before both pages translate.
 - Invalidation search for both builds (RVWMO marks compared on the physical
   doubleword, RVTSO squash), control and status registers and event counters
   (`sw/hw_lsu_regs.h`).
@@ -137,9 +138,9 @@ make target named in each row. The target tests are also pass criteria of
 | Target 3: loads with a false wait | at most 2% | 0.000% | 0.000% | `make test` (`target3_store_sets`) |
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
-| Tests (top level, unit and litmus) | all pass | 176 pass | 176 pass | `make test` |
+| Tests (top level, unit and litmus) | all pass | 207 pass | 207 pass | `make test` |
 | Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 34 killed, none waived | | `make mutants` |
-| `.ci/run` on the 8-core machine | ten minutes | 23 min 19 s (lint 34 s, elab 46 s, test 585 s, mutants about 12 min) | | `.ci/run` |
+| `.ci/run` on the 8-core machine | ten minutes | 15 min 6 s (lint 38 s and elab 39 s beside build 245 s, then test 302 s beside mutants 661 s) | | `.ci/run` |
 | Murphi message model | no error | 63,231 states, 2 s | 41,034 states, 1 s | `make model` (not rerun for this release) |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 48 s | `make model` (not rerun for this release) |
 
@@ -193,7 +194,7 @@ as reported by `make test` (`litmus/*`).
 | SB, words | allowed, seen | allowed, seen |
 | SB, crossing words | allowed, not seen | allowed, not seen |
 
-The outcomes of the other new shapes are given in the table below, with the
+The outcomes of the other shapes are given in the table below, with the
 number of allowed outcomes and how many of them each build showed.
 
 | Test | Allowed | Seen, RVWMO | Seen, RVTSO | Notes |
@@ -230,58 +231,76 @@ value must equal Spike's.
 
 ### Synthesis
 
-Synthesis was run by `make synth` on the RTL of the previous release (commit
-64e5fda), which lacks the changes of this one, with each unit kept as its own
-module so that the report counts cells per unit. The timing is before
-placement, with ideal clocks and no wires, using the SDC of this release.
-Each build took about 2.5 hours on a shared machine.
+Synthesis was run by `make synth` (`make -C syn synth BUILD=...`) on commit
+ac5cbaf, the first commit of this release, with each unit kept as its own
+module so that the report counts cells per unit. That commit has the S2
+violation search without the flush (below) but not the later changes of this
+release: the LQ, SQ and CSB reductions, the L4 wake test, the probe pass of
+a crossing load and the marked-load compare of split halves. The timing is
+before placement, with ideal clocks and no wires. Each build took about 2.5
+to 3 hours on a shared machine.
 
 | Figure | RVWMO | RVTSO |
 |---|---|---|
-| Cells | 507,172 | 502,071 |
-| Flops | 38,826 | 38,760 |
-| Area, with the four RAM macros | 73,801 um2 | 73,052 um2 |
+| Cells | 563,489 | 531,038 |
+| Flops | 40,250 | 40,184 |
+| Area, with the four RAM macros | 79,634 um2 | 75,904 um2 |
 | RAM macros | 4 x fakeram7_2048x39 | 4 x fakeram7_2048x39 |
-| Worst setup slack, WC, 2,500 ps | -124.8 ps (32 endpoints) | +1.7 ps |
-| Worst hold slack, BC | +24.2 ps | +24.2 ps |
+| Worst setup slack, WC, 2,500 ps | -476.1 ps (40 endpoints) | -254.8 ps (21 endpoints) |
+| Worst hold slack, BC | +22.2 ps | +21.3 ps |
+| L1D response to replay request, WC | +61.1 ps | +40.4 ps |
 
-The cells of each unit are given in the table below (RVWMO build).
+The cells of each unit are given in the table below.
 
-| Unit | Cells | Flops |
-|---|---|---|
-| LQ | 202,135 | 11,615 |
-| CSB | 116,773 | 11,156 |
-| SQ | 112,009 | 9,516 |
-| Store-set predictor | 35,198 | 2,801 |
-| Forwarding | 17,517 | 412 |
-| Registers and counters | 8,843 | 1,274 |
-| Load pipes (two) | 7,106 | 1,116 |
-| Store pipes (two) | 4,498 | 588 |
-| Ordering unit | 2,323 | 347 |
-| Dispatch | 730 | 1 |
+| Unit | RVWMO cells | RVTSO cells | Flops (RVWMO) |
+|---|---|---|---|
+| LQ | 239,422 | 210,358 | 11,915 |
+| SQ | 121,861 | 121,861 | 9,726 |
+| CSB | 117,089 | 114,326 | 11,353 |
+| Store-set predictor | 38,558 | 38,056 | 2,807 |
+| Forwarding | 18,872 | 18,872 | 494 |
+| Registers and counters | 8,577 | 8,726 | 1,274 |
+| Load pipes (two) | 7,854 | 7,854 | 1,258 |
+| Store pipes (two) | 5,296 | 5,164 | 698 |
+| Ordering unit | 5,190 | 5,051 | 724 |
+| Dispatch | 731 | 731 | 1 |
 
 The LQ, CSB and SQ hold 85% of the cells. The flops are close to the plan's
 33,000, but the logic per flop is not. The LQ repeats per entry the store
-violation compare for two store pipes, the invalidation compare, the age of
-the entry and of its SQ pointers, and the wake test, and it reads its
-entries through several wide 64-to-1 ports. The CSB writes each of its
-16 x 64 data bytes from two insert ports and reads them out through a 16-to-1
-line-wide mux, and about 14,000 of its cells are buffers on those fan-outs.
-The SQ has nine read ports over its 48 entries. None of these has been
-reduced yet.
+violation compare for two store pipes and two L2 loads, the RVWMO
+marked-load compares, the invalidation compare, the age tests and the wake
+test, which is why it is 29,000 cells larger in RVWMO. The CSB writes each of
+its 16 x 64 data bytes from two insert ports and reads them out through a
+16-to-1 line-wide mux. The SQ reads its 48 entries through several ports.
+The later reductions of this release were measured on each unit alone in
+Yosys generic cells, which are not comparable with the figures above: LQ
+207,925 to 182,526, SQ 131,801 to 111,229, CSB 77,235 to 76,117 (RVWMO).
+They are described with their commands in `doc/microarchitecture.rst`
+(Sections 3.4, 4.2 and 4.3).
 
-The worst setup paths of both builds run from `rob_head_id_i` through the
-load pipe's kill compare and the forwarding result into the LQ squash
-register. In RVWMO they miss by up to 124.8 ps at 32 endpoints. The worst
-register-to-register path is the SQ head into the same register (+140.3 ps
-in RVWMO). With the SDC of this release
-every port has a minimum delay from a model of the neighbour's flop (a
-30 ps clock-to-output time at the BC corner for inputs, a 10 ps hold time
-for outputs), and hold is met at both corners. The reset release keeps the
+The previous release missed setup on the paths from `rob_head_id_i` through
+a load pipe's kill compare into the LQ squash register. The violation search
+now takes no flush in S2: the L2 loads and the store searches are shown to it
+without the kill of that cycle, and S3 drops a candidate that the flush of S2
+or S3 killed. That path is gone, but other inputs of the S2 pick still carry
+the flush of their cycle. In RVTSO the worst paths run from `rob_head_id_i`
+through the kill compare of the load in L4, which feeds the LQ's park
+vector, into the S2 pick registers (`older_q`, `cand_q`). In RVWMO they run
+from `flush_rob_id_i` through the ordering unit's head completion, which
+feeds the done bits of the marked-load compare, into the same registers. The
+same paths from flops meet timing (+251.2 ps from the L4 ROB id in RVTSO,
++113.3 ps from the ordering unit's completion register in RVWMO), so the
+misses come from the 20% input budget of the ROB ports. This was the second
+attempt at the clock (see Known issues). The replay request, which S3
+decides from the L1D response of its cycle, meets its input-to-output
+budget.
+
+Every port has a minimum delay from a model of the neighbour's flop (a 30 ps
+clock-to-output time at the BC corner for inputs, a 10 ps hold time for
+outputs), and hold is met at both corners. The reset release keeps the
 input budgets, and its recovery and removal checks are reported apart,
-because before placement its net reaches every control flop unbuffered
-(about -20 ns). They are timed with the rest once the flow buffers the net
-in layout.
+because before placement its net reaches every control flop unbuffered.
+They are timed with the rest once the flow buffers the net in layout.
 
 ## Known issues
 
@@ -295,68 +314,72 @@ Each entry below is one known issue, with its reason.
    a split store turns faulting only at the head and its second page faults
    too, `tval` names the second page. This was found by reading and has no
    test.
-2. The replay request (`replay_valid_o`, `replay_rob_id_o`) is decided in S3
-   from that cycle's L1D response and flush, so it leaves the block through
-   logic from input ports. Its timing has not been measured, because the
-   synthesis figures above come from the previous release's RTL. The same
-   holds for the barrier compare in L0, the wider RVWMO marked-load compare,
-   the training read on idle SSIT copies and the split-access muxes.
-3. The design has about 505,000 cells against the plan's 200,000 (see
-   Synthesis). The CSB and SQ were not reduced in this release. The LQ was
-   reduced by 12% in Yosys generic cells of the unit alone
-   (`doc/microarchitecture.rst`, Section 4.2), which the synthesis figures
-   above do not include. Layout has not been run and `make pnr` does not
-   exist yet.
-4. On the previous release's RTL the RVWMO build misses setup at the WC
-   corner by 124.8 ps at 32 endpoints, and RVTSO meets it by 1.7 ps, on the
-   paths from `rob_head_id_i` into the LQ squash register. The squash select
-   of this release is built differently (S3 drop) and has not been timed.
-5. Reset recovery and removal are timed only after the flow buffers the reset
+2. Timing at 400 MHz is not met after two attempts. The best figures are those
+   of the first attempt, on commit 64e5fda, which had neither the S3 drop of
+   parking candidates, the barrier compare in L0 nor the physical marked-load
+   compare: WC setup missed by 124.8 ps in RVWMO and was met by 1.7 ps in
+   RVTSO. On commit ac5cbaf WC setup misses by 476.1 ps at 40 endpoints in
+   RVWMO and by 254.8 ps at 21 endpoints in RVTSO, on paths from the ROB ports
+   (`flush_rob_id_i`, `rob_head_id_i`) through a same-cycle flush kill (the
+   ordering unit's head completion in RVWMO, the L4 load's kill in RVTSO) into
+   the violation search's S2 registers (Synthesis). The cure used for the L2
+   loads, showing those inputs to the search without the kill of their cycle
+   and dropping a killed candidate in S3, has not been applied to them. The
+   changes after that commit (the LQ, SQ and CSB reductions, the L4 wake test,
+   the probe pass of a crossing load and the marked-load compare of split
+   halves) have not been timed.
+3. The design has about 530,000 to 565,000 cells against the plan's 200,000.
+   The LQ, SQ and CSB reductions of this release were measured only in Yosys
+   generic cells of each unit alone, and the CSB gained little (1.4% RVWMO,
+   2.8% RVTSO). Layout has not been run and `make pnr` does not exist yet.
+4. Reset recovery and removal are timed only after the flow buffers the reset
    net, and no layout has been run.
-6. Some CSB hold-back rules cannot be isolated at the ports: the drain
+5. Some CSB hold-back rules cannot be isolated at the ports: the drain
    request of a head operation and the rule for fewer than two free entries.
-   The testbench L1D never returns the done responses of one line out of
-   order, so the CSB assertion on that order is never triggered, and no test
-   reaches the case that the four-cycle reuse delay of a freed entry covers
-   (CSB-5). The 80-cycle bound is measured from a store's retirement, with 4
-   cycles of slack.
-7. The write-miss stream tests see no write miss at the write port, because
+   The CSB assertion on the done order of one line checks the L1D's contract,
+   which the testbench L1D keeps, so it never fires. No test reaches the case
+   that the four-cycle reuse delay of a freed entry covers (CSB-5). The
+   80-cycle bound is measured from a store's retirement, with 4 cycles of
+   slack.
+6. The write-miss stream tests see no write miss at the write port, because
    the store pipes' prefetches hide them. An L1D that drops the prefetch hint
    would give the RVTSO build far less than target 2 on a missing stream.
-8. A load that waits on the younger store of its set is counted as a false
+7. A load that waits on the younger store of its set is counted as a false
    wait even when the older store of the set aliased it, as the definition
    of a false wait gives. The count misses a wait whose store's SQ entry is
-   reused before the load's next pass reaches L2.
-9. A violation candidate that a flush kills in S3 is dropped with its
+   reused before the load's next pass reaches L2, and it counts the replay
+   pass of a waiting load that a flush kills in L2.
+8. A violation candidate that a flush kills in S2 or S3 is dropped with its
    store-set training.
-10. The litmus memory model performs each hart's writes in acceptance order.
-    Under RVWMO the relaxed outcomes of LB, IRIW and 2+2W were not seen,
-    because stores reach the L1D only after retirement, and neither were
-    those of MP with a crossing word or with a fault. The axiomatic model
-    splits a crossing access into its two doubleword parts, as the LSU
-    performs it, which is stricter than RVWMO's split into any parts, and no
-    litmus access crosses a line or a page. The only fault is a store page
-    fault, the only AMO is AMOSWAP, and LR and SC are doublewords. The LR/SC
-    shapes run a fixed number of attempts, so a retry loop's forward
-    progress is not tested.
-11. The Spike traces run on one hart with no invalidation, forced SC failure
+9. The litmus memory model performs each hart's writes in acceptance order.
+   Under RVWMO the relaxed outcomes of LB, IRIW and 2+2W were not seen,
+   because stores reach the L1D only after retirement, and neither were
+   those of MP with a crossing word or with a fault. The axiomatic model
+   splits a crossing access into its two doubleword parts, as the LSU
+   performs it, which is stricter than RVWMO's split into any parts, and no
+   litmus access crosses a line or a page. The only fault is a store page
+   fault, the only AMO is AMOSWAP, and LR and SC are doublewords. The LR/SC
+   shapes run a fixed number of attempts, so a retry loop's forward
+   progress is not tested.
+10. The Spike traces run on one hart with no invalidation, forced SC failure
     or flush of a reservation, so they never show a failing SC.
-12. The SQ and LQ unit testbenches record where the specification leaves an
+11. The SQ and LQ unit testbenches record where the specification leaves an
     output open, and accept either reading there (comments in
     `dv/unit/sq` and `dv/unit/lq`).
-13. Coverage, SymbiYosys proofs and layout are not built. The Murphi models
+12. Coverage, SymbiYosys proofs and layout are not built. The Murphi models
     were not rerun for this release and do not model the CSB hold-back.
-14. The ten-minute aim for `.ci/run` on 8 cores has not been shown. The last
-    run before the side-by-side targets and the shared mutant objects took
-    23 minutes 19 seconds on an 8-core machine. The runs of this release
-    were made on a clean clone with an empty HOME on an 8-core machine whose
-    load average stayed between 40 and 77 from other work, so their wall
-    times measure that load more than the flow, and neither run was left to
-    finish its mutants. The model build took 3012 s before the change (load 40 to 47)
-    and 2171 s after it (load 50 to 77), and `make test` then took 1785 s
-    beside the mutants. Processor time was measured per
-    part instead. Verilating the top-level testbench takes 36 s and
-    compiling its C++ takes 122 s. Row M1, which an assertion stops early,
-    takes 57 s to build and run, because only three generated files are
-    compiled again, and a whole `random_mix` run adds at most 35 s. Row M6
-    of the mutant table left it because its line is gone from the CSB.
+13. Some top-level testbench helpers still translate only the first byte of
+    an access (`arch_value` of the review tests, `line_of` of the
+    environment, the L1D prewarm and the squash tests). No test relies on them
+    for an access that crosses a page. `fence_sets_order` runs every
+    predecessor set against two successor sets and every successor set
+    against two predecessor sets, not the full 16 x 16 cross, and
+    `order_random_flush` caps the ROB model at 32 entries. No test clears a
+    reservation by a flush while the ROB is empty.
+14. `.ci/run` took 15 minutes 6 seconds on the 8-core machine, on a clean
+    clone with an empty HOME, against the ten-minute aim. One synthesis run
+    shared the machine (load average 6 to 12). The targets used 92 minutes of
+    processor time, so on 8 cores no schedule brings the run under about 12
+    minutes. The mutants are the longest target (661 s for 34 rows), and most
+    of their time goes to verilating the whole top-level testbench again for
+    each row (about 36 s each).
