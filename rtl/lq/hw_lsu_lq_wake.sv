@@ -103,7 +103,7 @@ module hw_lsu_lq_wake
     end
   end
 
-  // Store X is older than the load and still in the SQ
+  // Waited-for store still in the SQ and older than the load
   function automatic logic store_live(sq_ptr_t wait_sq, sq_ptr_t sq_tail);
     store_live = sq_valid[wait_sq.idx] && (sq_age(wait_sq, sq_head_i) < sq_age(sq_tail, sq_head_i));
   endfunction
