@@ -365,63 +365,48 @@ module hw_lsu_csb
   // Hold-back counters
   // The idle count is the number of cycles since the last store less one. The
   // age count restarts at 1, so the age seen in cycle A + 63 makes an entry
-  // allocated in cycle A ready in cycle A + 64.
+  // allocated in cycle A ready in cycle A + 64. In RVTSO only the youngest
+  // entry can be held back and only it takes stores, so one pair of counters
+  // serves every entry.
+  localparam int unsigned COUNTERS = TSO ? 1 : CSB_DEPTH;
+
+  logic        [COUNTERS-1:0] count_alloc;
+  logic        [COUNTERS-1:0] count_write;
+  idle_count_t [COUNTERS-1:0] idle_q;
+  age_count_t  [COUNTERS-1:0] age_q;
+
   if (TSO) begin : g_count_shared
-    // Only the youngest entry can be held back and only it takes stores, so
-    // one pair of counters serves every entry.
-    idle_count_t idle_q;
-    age_count_t  age_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        idle_q <= '0;
-        age_q  <= '0;
-      end else begin
-        if (alloc_vec != '0) begin
-          age_q <= age_count_t'(1);
-        end else if (age_q != age_count_t'(AGE_LIMIT - 1)) begin
-          age_q <= age_q + age_count_t'(1);
-        end
-        if (written != '0) begin
-          idle_q <= '0;
-        end else if (idle_q != idle_count_t'(IDLE_LIMIT - 1)) begin
-          idle_q <= idle_q + idle_count_t'(1);
-        end
-      end
-    end
-
-    assign idle_end = (idle_q == idle_count_t'(IDLE_LIMIT - 1)) ? ~written : '0;
-    assign age_end  = {CSB_DEPTH{age_q == age_count_t'(AGE_LIMIT - 1)}};
-
+    assign count_alloc = alloc_vec != '0;
+    assign count_write = written != '0;
   end else begin : g_count_entry
-    idle_count_t [CSB_DEPTH-1:0] idle_q;
-    age_count_t  [CSB_DEPTH-1:0] age_q;
+    assign count_alloc = alloc_vec;
+    assign count_write = written;
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        idle_q <= '0;
-        age_q  <= '0;
-      end else begin
-        for (int i = 0; i < CSB_DEPTH; i++) begin
-          if (alloc_vec[i]) begin
-            age_q[i] <= age_count_t'(1);
-          end else if (age_q[i] != age_count_t'(AGE_LIMIT - 1)) begin
-            age_q[i] <= age_q[i] + age_count_t'(1);
-          end
-          if (written[i]) begin
-            idle_q[i] <= '0;
-          end else if (idle_q[i] != idle_count_t'(IDLE_LIMIT - 1)) begin
-            idle_q[i] <= idle_q[i] + idle_count_t'(1);
-          end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '0;
+      age_q  <= '0;
+    end else begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (count_alloc[c]) begin
+          age_q[c] <= age_count_t'(1);
+        end else if (age_q[c] != age_count_t'(AGE_LIMIT - 1)) begin
+          age_q[c] <= age_q[c] + age_count_t'(1);
+        end
+        if (count_write[c]) begin
+          idle_q[c] <= '0;
+        end else if (idle_q[c] != idle_count_t'(IDLE_LIMIT - 1)) begin
+          idle_q[c] <= idle_q[c] + idle_count_t'(1);
         end
       end
     end
+  end
 
-    always_comb begin
-      for (int i = 0; i < CSB_DEPTH; i++) begin
-        idle_end[i] = (idle_q[i] == idle_count_t'(IDLE_LIMIT - 1)) && !written[i];
-        age_end[i]  = age_q[i] == age_count_t'(AGE_LIMIT - 1);
-      end
+  always_comb begin
+    for (int i = 0; i < CSB_DEPTH; i++) begin
+      idle_end[i] = (idle_q[i%COUNTERS] == idle_count_t'(IDLE_LIMIT - 1)) && !written[i];
+      age_end[i]  = age_q[i%COUNTERS] == age_count_t'(AGE_LIMIT - 1);
     end
   end
 
