@@ -565,7 +565,9 @@ result is correct and a test must accept both.
        physical doubleword and the byte mask. A late result in the cycle of
        the invalidation also sees the marks set in that cycle. The halves of
        a split load are compared in L2 like any load, and its late result
-       makes every younger marked load a candidate.
+       makes every younger marked load a candidate. Miss data that the LSU
+       drops counts as a late result when its load is the oldest operation
+       that holds an LQ entry.
    * - An invalidation of a load's line while the load is in L4
      - The load counts as written back, as in the row above.
    * - A flush in the same cycle as dispatch

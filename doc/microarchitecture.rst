@@ -197,7 +197,10 @@ An issue or replay is selected from state of the previous cycle, so L0 kills
 the operation on a flush of the previous cycle as well as of the current one.
 Each later stage kills on a flush of its own cycle. The L2 pass is shown to
 the forwarding unit, the CSB search and the LQ without that stage's kill,
-because every one of them drops a killed load in a later stage.
+because every one of them drops a killed load in a later stage. The L4
+outcome goes to the LQ with the kill of its cycle applied, for the entry
+update, and the valid of the L4 pass also goes to the LQ without that kill,
+for the violation search (Section 7.1).
 
 The outcome of L3 is chosen in the priority order below.
 
@@ -710,9 +713,10 @@ as older. An entry in L4 records its forward only at the end of the stage,
 so the forward of its pass is used for this test when the pass is done. The
 loads in L2 of both load pipes are compared as well, because
 they sampled the SQ before the store's address was visible and are not yet
-recorded. Entries that retire in the same cycle are not candidates. S2 does
-not look at the flush, so that the ROB ports stay off the 64-entry pick, and a
-candidate that a flush kills is dropped in S3 (Section 7.2).
+recorded. A load that is no older than a store in S2 is neither at the ROB
+head nor retired in that cycle, because the ROB retires in order and the
+store has not yet been reported complete (Section 7.2). The compare therefore
+has no retire or ROB head term.
 
 The age test needs no subtraction per entry. The store's ``lq_tail`` is
 decoded once into the ring of indices from it up to the LQ head, and an entry
@@ -733,6 +737,35 @@ parks with a wait reason other than ``WAIT_MISS`` or ``WAIT_HEAD``, is ready
 at once, or has its miss data dropped. Loads in L3 and L4 that will not
 search again, loads that wait for miss data, and loads that have written back
 are therefore all covered.
+
+S2 takes no ROB port, so that the ROB ports stay off the 64-entry pick. The
+inputs of S2 that elsewhere carry the flush kill of their own cycle are shown
+to it without that kill, as listed in the table below, and a candidate that
+a flush kills is dropped in S3 (Section 7.2). The one exception is the
+invalidation squash of the RVTSO build, which takes the retire count and the
+ROB head for its four oldest entries only (Section 9.2).
+
+=============================== ===============================================
+Input                           Shown to S2
+=============================== ===============================================
+Load in L2, each pipe           valid of the pass before the kill of L2
+Store search, each store pipe   valid of S2 before the kill of S2
+L4 outcome, each pipe           valid of the pass before the kill of L4, for
+                                the park and forward masks of the violation
+                                compare and for the done bits of the
+                                invalidation squash
+Ordering unit result (RVWMO)    result of an LR or split load held for the
+                                late port (``late_req_t.busy``), before the
+                                kill of the head operation (Section 9.2)
+Miss data (RVWMO)               taken for an entry that waits with
+                                ``WAIT_MISS``, before the kill of the entry
+                                (Section 9.2)
+=============================== ===============================================
+
+Each of these inputs can add only candidates that the flush of that cycle
+kills. A killed L4 pass can add its own entry through its done bit, and a
+killed store, L2 load or late result can add only loads younger than itself.
+The park and forward masks can only remove candidates.
 
 7.2 Oldest violator
 -------------------
@@ -763,7 +796,10 @@ The load in L3 of a pipe was that pipe's L2 load one cycle earlier, so the
 L3 candidate takes the ROB id and SSIT index registered for the L2
 candidate, and only the LQ and L2 candidates read the entries. The entry
 cannot be reallocated in between, because no entry is allocated in a flush
-cycle or in the cycle after it.
+cycle or in the cycle after it, and a load in a pipe is not done, so it does
+not retire. S3 reads no entry. Every field of a candidate is registered in
+S2, so an entry that is freed in S2 and allocated again in S3 does not change
+the request.
 
 A pipe candidate has not yet recorded its forward in its entry. Each one
 therefore carries the store pipes that it matched, and the SQ age of each
@@ -780,7 +816,20 @@ invalidation. A candidate whose ROB id is killed by the flush of the S3 cycle
 or of the S2 cycle is dropped as well. Dropping a killed S2 winner late loses
 no violator, because the loads that a flush kills are younger than every load
 it spares, so the S2 pick chooses a killed entry only when every matching
-entry is killed. The oldest remaining candidate is shown as the replay
+entry is killed. This holds for every input of Section 7.1 that is shown
+without its kill, because each one adds only candidates that the flush of S2
+kills. It does not hold for retirement or the ROB head, which remove the
+oldest entries and not the youngest. A winner dropped for either would hide
+the next-oldest candidate, so those two are applied in S2 (Section 9.2) and
+never by a drop in S3.
+
+The flush of the S2 cycle is compared in S3 with the flush ROB id and the ROB
+head registered in S2. Killed ROB ids are not reused before dispatch resumes,
+and in the cycle after a flush the ROB head does not move past the flush
+point, so that compare still names the same operations when the head
+advances, loads retire and a new flush arrives in the S3 cycle.
+
+The oldest remaining candidate is shown as the replay
 request in S3, two cycles after the store address is written, so a parking
 load that was the oldest match no longer hides the next-oldest violator.
 When both store pipes match the chosen load, the younger store trains the
@@ -965,8 +1014,8 @@ because a line that is invalidated again and again must not replay it
 forever.
 
 A matching load that has written back, including one that writes back in the
-same cycle, is handled by the build. The RVTSO build makes it a squash
-candidate at once, and the oldest candidate is reported (Section 7.2). The
+same cycle, is handled by the build. Its done bit includes an L4 outcome of
+that cycle, taken before the kill of L4 (Section 7.1). The
 RVWMO build marks it. When an older load then reaches L2 with a translated
 address, or writes a result on the late port (miss data or an LR result),
 every younger marked load whose bytes it overlaps becomes a squash candidate.
@@ -983,6 +1032,35 @@ invalidation of its line, and a younger load marked in that cycle must not
 keep the old value. Only loads are candidates, so an LR, SC or AMO that the
 L1D has performed is never squashed. A matching LR reservation is cleared in
 both builds (Section 9.5).
+
+A marked-load candidate is younger than a load that has not retired, so it is
+neither at the ROB head nor retiring, and the RVWMO compare has no retire or
+ROB head term. The late result is shown to it before the flush of its cycle.
+A result of the ordering unit counts in the cycle in which it is held for the
+late port (``late_req_t.busy``). When the flush of that cycle kills it, the
+head operation and every candidate younger than it are killed, and S3 drops
+them. Miss data counts in the cycle in which it is taken for an entry that
+waits with ``WAIT_MISS``, whether or not the flush kills the entry, unless
+the entry drops it (drop flag set, or its line invalidated in that cycle).
+The load at the ROB head never drops its data, and only the LQ head entry
+can be that load, so miss data for the LQ head entry always counts. When
+that entry is not at the ROB head and drops its data, the younger marked
+loads that overlap it are reported early. They are the loads that the L2
+compare of its replay would report.
+
+The RVTSO build makes a matching load that has written back a squash
+candidate at once, and the oldest candidate that is not at the ROB head and
+does not retire in that cycle is reported (Section 7.2). These two
+exclusions come from ROB ports and remove the oldest entries, so a drop in
+S3 would hide the next candidate. They can apply only to the four oldest
+entries from the LQ head, because at most four LQ entries retire in a cycle
+and only the LQ head can be at the ROB head. S2 therefore takes these four
+entries apart. The 64-entry pick runs over the other entries with no ROB
+port. The four oldest entries are masked by the retire count and the ROB
+head compare and picked by a four-entry priority. The LQ candidate is the
+oldest of the four that remains, or the result of the 64-entry pick when
+none remains. The mask applies to every candidate of the four entries, which
+for a store violation removes nothing (Section 7.1).
 
 9.3 Barriers
 ------------
