@@ -135,6 +135,7 @@ module hw_lsu
   logic         [LD_PIPES-1:0]   fwd_l2_wait;
   ld_park_t     [LD_PIPES-1:0]   ld_l3_park;
   ld_l4_t       [LD_PIPES-1:0]   ld_l4;
+  logic         [LD_PIPES-1:0]   ld_l4_pass;
   fwd_req_t     [LD_PIPES-1:0]   fwd_req;
   fwd_result_t  [LD_PIPES-1:0]   fwd_result;
   logic         [LD_PIPES-1:0]   fwd_false_wait;
@@ -245,6 +246,7 @@ module hw_lsu
     .l3_park_i      (ld_l3_park),
     .l3_fwd_i       (fwd_result),
     .l4_i           (ld_l4),
+    .l4_pass_i      (ld_l4_pass),
     .sq_head_i      (sq_head),
     .sq_view_i      (sq_view),
     .csb_valid_i    (csb_valid),
@@ -398,6 +400,7 @@ module hw_lsu
       .cancel_pdst_o    (ld_cancel_pdst_o[p]),
       .l3_park_o        (ld_l3_park[p]),
       .l4_o             (ld_l4[p]),
+      .l4_pass_o        (ld_l4_pass[p]),
       .half_o           (ld_half[p])
     );
   end

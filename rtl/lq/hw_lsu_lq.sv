@@ -40,6 +40,7 @@ module hw_lsu_lq
     input  ld_park_t    [LD_PIPES-1:0] l3_park_i,
     input  fwd_result_t [LD_PIPES-1:0] l3_fwd_i,
     input  ld_l4_t      [LD_PIPES-1:0] l4_i,
+    input  logic        [LD_PIPES-1:0] l4_pass_i,
 
     // Wake sources
     input  sq_ptr_t                  sq_head_i,
@@ -314,6 +315,7 @@ module hw_lsu_lq
   // Searches
   // ===========================================================================
 
+  entry_vec_t                inval_line;
   entry_vec_t                inval_hit;
   entry_vec_t                load_vec;
   entry_vec_t                done_now;
@@ -326,6 +328,7 @@ module hw_lsu_lq
   logic                      late_load;
   lq_idx_t                   late_idx;
   entry_vec_t                fill_wb;
+  entry_vec_t                fill_late;
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
@@ -334,10 +337,12 @@ module hw_lsu_lq
     end
   end
 
+  // The search takes the L4 passes before the kill of this cycle and drops a
+  // killed candidate in S3
   always_comb begin
     done_now = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (l4_i[p].valid && l4_i[p].done) begin
+      if (l4_pass_i[p] && l4_i[p].done) begin
         done_now[l4_i[p].lq_ptr.idx] = 1'b1;
       end
     end
@@ -347,7 +352,7 @@ module hw_lsu_lq
   always_comb begin
     park = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (l4_i[p].valid && !l4_i[p].done && (l4_i[p].wait_reason != WAIT_MISS)) begin
+      if (l4_pass_i[p] && !l4_i[p].done && (l4_i[p].wait_reason != WAIT_MISS)) begin
         park[l4_i[p].lq_ptr.idx] = 1'b1;
       end
     end
@@ -374,13 +379,16 @@ module hw_lsu_lq
   assign head_at_rob = valid_q[head_q.idx] && (rob_id_q[head_q.idx] == rob_head_id_i);
   assign rob_head = head_at_rob ? head_vec : '0;
 
-  // Results taken for the late port. An LR result of the ordering unit always
-  // belongs to the LQ head, and it never meets miss data in the same cycle.
-  assign late_lr = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LR);
-  assign late_split = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LOAD)
+  // Results taken for the late port, as the marked-load compare sees them. An
+  // LR result of the ordering unit always belongs to the LQ head, and it never
+  // meets miss data in the same cycle. Both the held result and the miss data
+  // count before the flush of this cycle, because every load that a killed
+  // result squashes is younger and killed too, and S3 drops it.
+  assign late_lr = late_req_i.busy && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LR);
+  assign late_split = late_req_i.busy && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LOAD)
                       && split_q[head_q.idx];
-  assign late_load = late_lr || late_split || (fill_wb != '0);
-  assign late_idx = late_req_i.valid ? head_q.idx : fill_i.id;
+  assign late_load = late_lr || late_split || (fill_late != '0);
+  assign late_idx = late_req_i.busy ? head_q.idx : fill_i.id;
 
   hw_lsu_lq_search #(
       .MemModel(MemModel)
@@ -417,11 +425,13 @@ module hw_lsu_lq
       .l3_park_i      (l3_park_i),
       .l3_fwd_i       (l3_fwd_i),
       .l4_i           (l4_i),
+      .l4_pass_i      (l4_pass_i),
       .late_i         (late_load),
       .late_split_i   (late_split),
       .late_idx_i     (late_idx),
       .inv_valid_i    (inv_valid_i),
       .inv_line_i     (inv_line_i),
+      .inval_line_o   (inval_line),
       .inval_hit_o    (inval_hit),
       .squash_o       (squash_o)
   );
@@ -592,11 +602,14 @@ module hw_lsu_lq
         .wake_i       (wake[i]),
         .fill_i       (fill_hit[i]),
         .inval_hit_i  (inval_hit[i]),
+        .inval_line_i (inval_line[i]),
         .rob_head_i   (rob_head[i]),
+        .lq_head_i    (head_vec[i]),
         .head_done_i  (head_done_i && head_vec[i]),
         .owed_seen_i  (owed_seen_q[0][i] || owed_seen_q[1][i]),
         .online_seen_i(&online_seen_q),
         .fill_wb_o    (fill_wb[i]),
+        .fill_late_o  (fill_late[i]),
         .valid_o      (valid_q[i]),
         .done_o       (done_q[i]),
         .ready_o      (ready_q[i]),
@@ -713,6 +726,8 @@ module hw_lsu_lq
   `HW_ASSERT_ONEHOT0(a_fill_wb_onehot, fill_wb)
   `HW_ASSERT_NEVER(a_late_lr_with_fill, late_lr && (fill_wb != '0))
   `HW_ASSERT_NEVER(a_late_split_with_fill, late_split && (fill_wb != '0))
+  `HW_ASSERT(a_late_held_killed, (late_lr || late_split) && !late_req_i.valid |-> kill[head_q.idx])
+  `HW_ASSERT_NEVER(a_fill_late_missed, |(fill_wb & ~fill_late))
   `HW_ASSERT(a_late_lr_at_head, late_lr |-> head_at_rob && searched_q[head_q.idx])
   `HW_ASSERT(a_late_lr_waits, late_lr |-> !done_q[head_q.idx] && (wait_q[head_q.idx] == WAIT_HEAD))
   `HW_ASSERT_NEVER(a_late_fill_unsearched, |(fill_wb & ~searched_q))

@@ -27,11 +27,14 @@ module hw_lsu_lq_entry
     input  logic wake_i,
     input  logic fill_i,
     input  logic inval_hit_i,
+    input  logic inval_line_i,
     input  logic rob_head_i,
+    input  logic lq_head_i,
     input  logic head_done_i,
     input  logic owed_seen_i,
     input  logic online_seen_i,
     output logic fill_wb_o,
+    output logic fill_late_o,
 
     // Control state
     output logic     valid_o,
@@ -202,6 +205,11 @@ module hw_lsu_lq_entry
   // Miss data is written back unless an invalidation has dropped it. The load
   // at the ROB head keeps its data and always makes progress.
   assign fill_wb_o = fill_i && miss_waiting && !kill_i && !((drop_q || inval_hit_i) && !rob_head_i);
+
+  // Miss data as the marked-load compare takes it, before the kill and the ROB
+  // head test of this cycle. Only the LQ head can be at the ROB head, so its
+  // data counts even when it may be dropped.
+  assign fill_late_o = fill_i && miss_waiting && !((drop_q || inval_line_i) && !lq_head_i);
 
   always_comb begin
     valid_d      = valid_q;

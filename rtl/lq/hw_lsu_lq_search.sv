@@ -51,6 +51,7 @@ module hw_lsu_lq_search
     input ld_park_t    [LD_PIPES-1:0] l3_park_i,
     input fwd_result_t [LD_PIPES-1:0] l3_fwd_i,
     input ld_l4_t      [LD_PIPES-1:0] l4_i,
+    input logic        [LD_PIPES-1:0] l4_pass_i,
 
     // Result taken for the late port
     input logic    late_i,
@@ -58,6 +59,7 @@ module hw_lsu_lq_search
     input lq_idx_t late_idx_i,
 
     // Results
+    output logic       [LQ_DEPTH-1:0] inval_line_o,
     output logic       [LQ_DEPTH-1:0] inval_hit_o,
     output lq_squash_t                squash_o
 );
@@ -134,13 +136,15 @@ module hw_lsu_lq_search
     end
   end
 
-  // A load in L4 writes its forward to the entry only at the end of the stage
+  // A load in L4 writes its forward to the entry only at the end of the stage.
+  // The pass is taken before the kill of this cycle, which only masks a load
+  // that is killed anyway.
   always_comb begin
     l4_fwd_newer = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
       l4_fwd_age[p] = sq_age(l4_i[p].fwd_sq, sq_head_i);
       for (int q = 0; q < ST_PIPES; q++) begin
-        if (l4_i[p].valid && l4_i[p].done && l4_i[p].fwd_valid
+        if (l4_pass_i[p] && l4_i[p].done && l4_i[p].fwd_valid
             && (l4_fwd_age[p] < sq_age_t'(SQ_DEPTH)) && (l4_fwd_age[p] >= store_age[q])) begin
           l4_fwd_newer[q][l4_i[p].lq_ptr.idx] = 1'b1;
         end
@@ -153,11 +157,12 @@ module hw_lsu_lq_search
 
     // Loads that forwarded from this store or a younger one read the right data. LRs and
     // split loads run only at the ROB head, and loads that park for a replay will find the
-    // address in their next search.
+    // address in their next search. A load younger than a store that is still searching
+    // can neither retire nor be the ROB head, so the ROB ports stay out.
     always_comb begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
         entry_hit[i] = st_search_i[q].valid && valid_i[i] && searched_i[i] && load_i[i]
-                    && !split_i[i] && !park_i[i] && !retire_i[i]
+                    && !split_i[i] && !park_i[i]
                     && store_younger_i[q][i]
                     && (dw_i[i] == st_search_i[q].dw_addr)
                     && overlap(mask_i[i], st_search_i[q].mask) &&
@@ -187,19 +192,24 @@ module hw_lsu_lq_search
   // ===========================================================================
 
   entry_vec_t inval_squash;
+  entry_vec_t inval_line;
 
-  // The entry decides between drop and mark from its own state
+  // The squash compares take the line match alone. The entry decides between
+  // drop and mark from its own state, except at the ROB head and on retirement.
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      inval_hit_o[i] = inv_valid_i && valid_i[i] && searched_i[i] && !rob_head_i[i]
-                    && !retire_i[i]
-                    && (dw_i[i][DW_ADDR_W-1:LINE_OFS_W-DWORD_OFS_W] == inv_line_i);
+      inval_line[i] = inv_valid_i && valid_i[i] && searched_i[i]
+                   && (dw_i[i][DW_ADDR_W-1:LINE_OFS_W-DWORD_OFS_W] == inv_line_i);
     end
   end
 
+  assign inval_line_o = inval_line;
+  assign inval_hit_o  = inval_line & ~rob_head_i & ~retire_i;
+
   if (TSO) begin : g_tso
-    // The oldest written-back load of the line is squashed at once
-    assign inval_squash = inval_hit_o & done_i & load_i;
+    // The oldest written-back load of the line is squashed at once. The ROB
+    // head and retiring loads are left out by the pick.
+    assign inval_squash = inval_line & done_i & load_i;
 
     logic unused_late;
     assign unused_late = ^{
@@ -237,7 +247,7 @@ module hw_lsu_lq_search
     // The late result is compared only in the cycle it is taken, so marks set
     // in that cycle count too. A younger load marked then would otherwise keep
     // the old value while the ROB-head load takes the new one.
-    assign late_marked = mark_i | inval_hit_o;
+    assign late_marked = mark_i | inval_line;
 
     always_comb begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
@@ -248,16 +258,18 @@ module hw_lsu_lq_search
       end
     end
 
+    // Every candidate is younger than a load that has not retired, so it is
+    // neither retiring nor at the ROB head
     always_comb begin
       inval_squash = late_hit;
       for (int p = 0; p < LD_PIPES; p++) begin
         inval_squash |= exec_hit[p];
       end
-      inval_squash &= ~retire_i;
     end
 
     `HW_ASSERT_NEVER(a_late_dead, late_i && !valid_i[late_idx_i])
     `HW_ASSERT_NEVER(a_late_unsearched, late_i && !late_split_i && !searched_i[late_idx_i])
+    `HW_ASSERT_NEVER(a_mark_squash_head, |(inval_squash & (retire_i | rob_head_i)))
   end
 
   // ===========================================================================
@@ -284,9 +296,16 @@ module hw_lsu_lq_search
 
   entry_vec_t                              candidate;
   entry_vec_t                              any_violation;
+  entry_vec_t                              pick_req;
   logic       [         0:0]               pick_valid;
   entry_vec_t [         0:0]               pick;
   lq_ptr_t    [         0:0]               pick_ptr;
+  logic                                    window_valid;
+  entry_vec_t                              window_pick;
+  lq_ptr_t                                 window_ptr;
+  logic                                    lq_pick_valid;
+  entry_vec_t                              lq_pick;
+  lq_ptr_t                                 lq_pick_ptr;
   logic       [ST_PIPES-1:0]               store_hit;
   logic                                    second_younger;
   cand_t      [   CANDS-1:0]               cand;
@@ -315,13 +334,58 @@ module hw_lsu_lq_search
     candidate = any_violation | inval_squash;
   end
 
+  // The RVTSO invalidation squash leaves out the ROB head and retiring loads.
+  // They are the oldest entries, so a drop in S3 would hide the next-oldest
+  // candidate. Only the four oldest entries can be either, so these are
+  // picked apart by a short path from the ROB ports, and the 64-entry pick
+  // never sees a ROB port.
+  if (TSO) begin : g_window
+    entry_vec_t [LD_RETIRE_W-1:0] oldest;
+    entry_vec_t                   in_window;
+    logic       [LD_RETIRE_W-1:0] window_req;
+
+    always_comb begin
+      in_window = '0;
+      for (int k = 0; k < LD_RETIRE_W; k++) begin
+        oldest[k] = '0;
+        oldest[k][lq_ptr_add(head_i, k).idx] = 1'b1;
+        in_window |= oldest[k];
+        window_req[k] = ((candidate & oldest[k]) != '0)
+                     && ((oldest[k] & (rob_head_i | retire_i)) == '0);
+      end
+    end
+
+    always_comb begin
+      window_pick = '0;
+      window_ptr  = '0;
+      for (int k = LD_RETIRE_W - 1; k >= 0; k--) begin
+        if (window_req[k]) begin
+          window_pick = oldest[k];
+          window_ptr  = lq_ptr_add(head_i, k);
+        end
+      end
+    end
+
+    assign window_valid = window_req != '0;
+    assign pick_req     = candidate & ~in_window;
+
+    `HW_COVER(c_window_over_pick, window_valid && pick_valid[0])
+    `HW_COVER(c_window_excluded,
+              ((candidate & in_window & (rob_head_i | retire_i)) != '0) && lq_pick_valid)
+  end else begin : g_no_window
+    assign window_valid = 1'b0;
+    assign window_pick  = '0;
+    assign window_ptr   = '0;
+    assign pick_req     = candidate;
+  end
+
   hw_lsu_lq_pick #(
       .Depth(LQ_DEPTH),
       .Picks(1)
   ) u_pick (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .req_i       (candidate),
+      .req_i       (pick_req),
       .start_i     (head_i.idx),
       .start_wrap_i(head_i.wrap),
       .valid_o     (pick_valid),
@@ -329,18 +393,23 @@ module hw_lsu_lq_search
       .ptr_o       (pick_ptr)
   );
 
+  // The four oldest entries come first
+  assign lq_pick_valid  = window_valid || pick_valid[0];
+  assign lq_pick        = window_valid ? window_pick : pick[0];
+  assign lq_pick_ptr    = window_valid ? window_ptr : pick_ptr[0];
+
   assign second_younger = store_age[1] > store_age[0];
 
   always_comb begin
     for (int q = 0; q < ST_PIPES; q++) begin
-      store_hit[q] = (violation[q] & pick[0]) != '0;
+      store_hit[q] = (violation[q] & lq_pick) != '0;
     end
 
-    cand[0].valid     = pick_valid[0];
-    cand[0].idx       = pick_ptr[0].idx;
-    cand[0].violation = (any_violation & pick[0]) != '0;
+    cand[0].valid     = lq_pick_valid;
+    cand[0].idx       = lq_pick_ptr.idx;
+    cand[0].violation = (any_violation & lq_pick) != '0;
     cand[0].store_idx = train_store(store_hit);
-    cand_age[0]       = lq_age(pick_ptr[0], head_i);
+    cand_age[0]       = lq_age(lq_pick_ptr, head_i);
     cand_hit_d[0]     = store_hit;
 
     for (int p = 0; p < LD_PIPES; p++) begin
@@ -367,7 +436,7 @@ module hw_lsu_lq_search
     cand_d[0].violation       = cand[0].violation;
     cand_d[0].train.store_idx = cand[0].store_idx;
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      if (pick[0][i]) begin
+      if (lq_pick[i]) begin
         cand_d[0].rob_id |= rob_id_i[i];
         cand_d[0].train.load_idx |= ssit_idx_i[i];
       end
@@ -489,7 +558,7 @@ module hw_lsu_lq_search
 
   // S2 takes no flush, so that the ROB ports stay off the pick. The loads that
   // a flush kills are the youngest, so a killed S2 winner had no live candidate
-  // older than it; S3 drops it on the flush of this cycle or of the one before.
+  // older than it. S3 drops it on the flush of this cycle or of the one before.
   logic [CANDS-1:0] killed;
 
   hw_lsu_flush_kill #(
@@ -537,10 +606,66 @@ module hw_lsu_lq_search
   // Assertions
   // ===========================================================================
 
+`ifndef SYNTHESIS
+  entry_vec_t flush_hit;
+  entry_vec_t eligible;
+  logic       older_eligible;
+  logic       prev_flush_q;
+  rob_id_t    prev_flush_id_q;
+  rob_id_t    prev_head_id_q;
+  logic       squash_killed;
+
+  // Entries killed by the flush of this cycle, and the candidates that the
+  // S2 pick may choose
+  always_comb begin
+    older_eligible = 1'b0;
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      flush_hit[i] = flush_valid_i && rob_killed(rob_id_i[i], flush_rob_id_i, rob_head_id_i);
+      eligible[i]  = candidate[i] && !rob_head_i[i] && !retire_i[i];
+      if (eligible[i] && (lq_idx_t'(lq_idx_t'(i) - head_i.idx)
+                          < lq_idx_t'(lq_pick_ptr.idx - head_i.idx))) begin
+        older_eligible = 1'b1;
+      end
+    end
+  end
+
+  // Flush of the cycle before, kept apart from the one that S3 applies
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_flush_q    <= 1'b0;
+      prev_flush_id_q <= '0;
+      prev_head_id_q  <= '0;
+    end else begin
+      prev_flush_q    <= flush_valid_i;
+      prev_flush_id_q <= flush_rob_id_i;
+      prev_head_id_q  <= rob_head_id_i;
+    end
+  end
+
+  always_comb begin
+    squash_killed = flush_valid_i && rob_killed(squash_o.rob_id, flush_rob_id_i, rob_head_id_i);
+    if (prev_flush_q && rob_killed(squash_o.rob_id, prev_flush_id_q, prev_head_id_q)) begin
+      squash_killed = 1'b1;
+    end
+  end
+`endif
+
   `HW_ASSERT_KNOWN(a_squash_valid_known, squash_o.valid)
   `HW_ASSERT_NEVER(a_squash_dead, |(candidate & ~valid_i))
-  `HW_ASSERT_NEVER(a_squash_rob_head, |(inval_squash & rob_head_i))
   `HW_ASSERT(a_squash_kind, squash_o.valid || !squash_o.violation)
+  `HW_ASSERT_NEVER(a_violation_retiring, |(any_violation & (retire_i | rob_head_i)))
+
+  // The S2 pick chooses the oldest candidate that is neither retiring nor at
+  // the ROB head. When the flush of S2 kills it, every other one is killed.
+  `HW_ASSERT(a_pick_eligible, lq_pick_valid == (eligible != '0))
+  `HW_ASSERT_NEVER(a_squash_rob_head, |(lq_pick & ~eligible))
+  `HW_ASSERT_NEVER(a_pick_oldest, lq_pick_valid && older_eligible)
+  `HW_ASSERT(a_killed_pick_youngest, |(lq_pick & flush_hit) |-> ((eligible & ~flush_hit) == '0))
+
+  // S3 drops the LQ candidate only for a flush, and never reports a load that
+  // the flush of S2 or S3 kills
+  `HW_ASSERT(a_lq_drop_killed, cand_q[0].valid && !keep[0] |-> killed[0])
+  `HW_ASSERT_NEVER(a_squash_live, squash_o.valid && squash_killed)
   `HW_ASSERT_NEVER(a_violation_parked, |(any_violation & park_i))
   `HW_ASSERT_NEVER(a_violation_in_l3, |(any_violation & in_l3))
   `HW_ASSERT_ONEHOT0(a_one_winner, win)
@@ -561,6 +686,8 @@ module hw_lsu_lq_search
   end
 
   `HW_COVER(c_candidate_dropped, (keep != '0) && (cand_valid != keep))
+  `HW_COVER(c_killed_lq_candidate, cand_q[0].valid && killed[0])
+  `HW_COVER(c_killed_pick, |(lq_pick & flush_hit))
   `HW_COVER(c_forward_dropped, (cand_valid & took_data & ~violates) != '0)
   `HW_COVER(c_pipe_candidate_wins, (win[0] == 1'b0) && (win != '0))
 

@@ -65,6 +65,7 @@ module hw_lsu_ld_pipe
   output preg_t    cancel_pdst_o,
   output ld_park_t l3_park_o,
   output ld_l4_t   l4_o,
+  output logic     l4_pass_o,
 
   // Split load half at the ROB head
   output half_rsp_t half_o
@@ -596,6 +597,10 @@ module hw_lsu_ld_pipe
     l4_o.valid    = l4_q.valid && !l4_flush;
     l4_o.wake_now = l4_q.wake_now || (!l4_q.done && l4_event);
   end
+
+  // The LQ violation search takes the pass before the kill of this cycle and
+  // drops a killed load in S3, which keeps the ROB ports off its pick
+  assign l4_pass_o = l4_q.valid;
 
   // ===========================================================================
   // Assertions

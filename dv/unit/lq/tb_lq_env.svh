@@ -411,6 +411,7 @@ class tb_lq_env;
     vif.l3_park       = '0;
     vif.l3_fwd        = '0;
     vif.l4            = '0;
+    vif.l4_pass       = '0;
     vif.sq_head       = sq_head_q;
     vif.sq_view       = '0;
     vif.csb_valid     = '0;
@@ -940,7 +941,9 @@ class tb_lq_env;
     end
     order_req = '0;
     if (!auto_order) return;
-    if (rng.chance(knobs.late_busy)) order_req.busy = 1'b1;
+    // A held LR result counts for the marked-load compare, so busy alone is
+    // not raised while the LQ head is an LR
+    if (rng.chance(knobs.late_busy) && !(live(i) && ent[i].slot.op == OP_LR)) order_req.busy = 1'b1;
     if (!live(i) || m_head == m_tail || d_killed[i]) return;
     at_rob_head = ent[i].slot.rob_id == d_rob_head;
     if (!at_rob_head || ent[i].state == ST_DONE) return;
@@ -1358,8 +1361,10 @@ class tb_lq_env;
 
       // Flush of this cycle, and of the previous one for L0
       for (int s = 0; s < 5; s++) begin
-        if (pass_live(p, s) && d_flush && rob_killed(pipe[p][s].rob_id, d_flush_id, d_rob_head))
-          pipe[p][s].killed = 1'b1;
+        if (pass_live(p, s) && d_flush && rob_killed(pipe[p][s].rob_id, d_flush_id, d_rob_head)) begin
+          pipe[p][s].killed     = 1'b1;
+          pipe[p][s].kill_cycle = cycle;
+        end
       end
 
       // L1: owed index, online and barrier
@@ -1407,16 +1412,19 @@ class tb_lq_env;
         end
       end
 
-      // L4 outcome
-      vif.l4[p] = '0;
+      // L4 outcome. The pipe shows the pass that the flush of this cycle kills
+      // with the valid low and its outcome fields, and its pass valid high.
+      vif.l4[p]      = '0;
+      vif.l4_pass[p] = 1'b0;
       if (pipe[p][4].valid) begin
         ld_l4_t l4 = '0;
         pass_t  ps4 = pipe[p][4];
         outcome(ps4, done, reason, wake_now);
         l4.lq_ptr   = ps4.ptr;
         l4.owed_set = ps4.owed_set;
-        if (!ps4.killed) begin
-          l4.valid       = 1'b1;
+        vif.l4_pass[p] = !ps4.killed || (ps4.kill_cycle == cycle);
+        if (vif.l4_pass[p]) begin
+          l4.valid       = !ps4.killed;
           l4.done        = done;
           l4.wait_reason = done ? WAIT_NONE : reason;
           l4.wake_now    = wake_now;
@@ -1434,7 +1442,7 @@ class tb_lq_env;
             l4.cause = ps4.plan.cause;
           end
         end
-        if (l4.valid || l4.owed_set) vif.l4[p] = l4;
+        if (vif.l4_pass[p] || l4.owed_set) vif.l4[p] = l4;
       end
     end
   endfunction
@@ -1632,14 +1640,16 @@ class tb_lq_env;
                cands[k].rob_id, cands[k].must, cands[k].from_store, cands[k].from_inv);
   endfunction
 
-  // Younger marked loads that a late-port result overlaps
-  function void late_trigger(int writer, longint deadline);
+  // Younger marked loads that a late-port result overlaps. A result that may
+  // squash them without owing a request adds them as candidates only.
+  function void late_trigger(int writer, longint deadline, bit owed = 1'b1);
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (!live(i) || !ent[i].marked || d_killed[i]) continue;
       if (lq_age(ent[i].ptr, m_head) <= lq_age(ent[writer].ptr, m_head)) continue;
       if ((ent[i].mask & ent[writer].mask) == '0) continue;
       if (entry_dw(i) != entry_dw(writer)) continue;
       add_cand(i, 1'b0, 1'b0, 1'b1, '0, '0);
+      if (!owed) continue;
       obligs.push_back('{ptr: ent[i].ptr, rob_id: ent[i].slot.rob_id, deadline: deadline,
                          fresh_mark: mark_cycle[i] >= deadline - 2});
     end
@@ -1793,6 +1803,8 @@ class tb_lq_env;
         wb.data   = format_load(fill_cur.data, ent[idx].vaddr[2:0], ent[idx].slot.size,
                                 ent[idx].slot.is_unsigned);
         if (!head_load && (ent[idx].drop == DROP_YES || inv_now)) begin
+          // Dropped miss data of the LQ head counts for the marked-load compare
+          if (mem_model == MM_RVWMO && idx == int'(m_head.idx)) late_trigger(idx, cycle + 2, 1'b0);
           ent[idx].reason          = WAIT_NONE;
           ent[idx].ready_may       = cycle + 1;
           ent[idx].ready_sure      = cycle + 2;

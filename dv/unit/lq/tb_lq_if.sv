@@ -36,6 +36,7 @@ interface tb_lq_if
   ld_park_t    [LD_PIPES-1:0]         l3_park;
   fwd_result_t [LD_PIPES-1:0]         l3_fwd;
   ld_l4_t      [LD_PIPES-1:0]         l4;
+  logic        [LD_PIPES-1:0]         l4_pass;
 
   // Wake sources
   sq_ptr_t                            sq_head;

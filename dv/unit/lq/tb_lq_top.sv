@@ -49,6 +49,7 @@ module tb_lq_top
       .l3_park_i      (u_if.l3_park),
       .l3_fwd_i       (u_if.l3_fwd),
       .l4_i           (u_if.l4),
+      .l4_pass_i      (u_if.l4_pass),
       .sq_head_i      (u_if.sq_head),
       .sq_view_i      (u_if.sq_view),
       .csb_valid_i    (u_if.csb_valid),

@@ -94,6 +94,7 @@ typedef struct {
 typedef struct {
   logic       valid;
   logic       killed;
+  longint     kill_cycle;
   logic       replay;
   lq_ptr_t    ptr;
   rob_id_t    rob_id;
