@@ -293,7 +293,10 @@ same paths from flops meet timing (+251.2 ps from the L4 ROB id in RVTSO,
 misses come from the 20% input budget of the ROB ports. This was the second
 attempt at the clock (see Known issues). The replay request, which S3
 decides from the L1D response of its cycle, meets its input-to-output
-budget.
+budget. A later change takes the remaining ROB ports off the S2 pick
+(*Headway-LSU Microarchitecture Specification*, Sections 7.1, 7.2 and 9.2).
+Its timing has been estimated only by counting logic levels and has not
+been synthesized.
 
 Every port has a minimum delay from a model of the neighbour's flop (a 30 ps
 clock-to-output time at the BC corner for inputs, a 10 ps hold time for
@@ -324,10 +327,10 @@ Each entry below is one known issue, with its reason.
    ordering unit's head completion in RVWMO, the L4 load's kill in RVTSO) into
    the violation search's S2 registers (Synthesis). The cure used for the L2
    loads, showing those inputs to the search without the kill of their cycle
-   and dropping a killed candidate in S3, has not been applied to them. The
-   changes after that commit (the LQ, SQ and CSB reductions, the L4 wake test,
-   the probe pass of a crossing load and the marked-load compare of split
-   halves) have not been timed.
+   and dropping a killed candidate in S3, has since been applied to them, but
+   not synthesized. The changes after that commit (the LQ, SQ and CSB
+   reductions, the L4 wake test, the probe pass of a crossing load and the
+   marked-load compare of split halves) have not been timed.
 3. The design has about 530,000 to 565,000 cells against the plan's 200,000.
    The LQ, SQ and CSB reductions of this release were measured only in Yosys
    generic cells of each unit alone, and the CSB gained little (1.4% RVWMO,
