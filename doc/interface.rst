@@ -223,14 +223,15 @@ are the RISC-V codes in the table below, and ``tval`` is the virtual address
 of the byte that faulted.
 
 An access that crosses a doubleword is performed as two parts at the ROB
-head, the part in the first doubleword and the part in the next. A fault of
-the first page is reported with the access address as ``tval``. A fault of the
-second part is reported with the address of the next doubleword, which is
-the first byte of the second page when the access crosses a page. A store
-that faults never reaches the CSB, and a load that faults never writes back.
-The second part is translated first, so a fault of the second page is found
-before either part of a load reads the L1D. A crossing load writes back only
-after every older store has been written to the L1D.
+head, the part in the first doubleword and the part in the next. Its
+``tval`` is the address of its first byte that faults. That is the access
+address when the page of the first byte faults, whether or not the second
+page faults too, and when the access lies in one page. It is the first byte
+of the second page only when the first page translates and the second page
+faults. A store that faults never reaches the CSB, and a load that faults
+never writes back. Both pages of a crossing load are translated before
+either part reads the L1D. A crossing load writes back only after every
+older store has been written to the L1D.
 
 ========================== ==== =============================================
 Cause                      Code Raised by
@@ -398,6 +399,17 @@ by the L1D.
 
 ``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
 ahead of the write. It is a hint that the L1D may drop, with no response.
+Port *k* belongs to store pipe *k*. A prefetch is shown in S2 of a pass
+whose DTLB lookup in S1 hits without a fault, for the line of the store, SC
+or AMO. A store that crosses a doubleword prefetches the line of its first
+byte in that way. When its second part lies in another line, that line is
+prefetched on port 0 in S2 of the second part's pass at the ROB head, in
+the cycle after the DTLB request of the second page on port 2. The first
+part sends none, so a store whose parts share a line sends one. A prefetch
+is not sent while the L1D is offline (``STATUS[24]`` low), nor when its line
+equals the last line prefetched on the same port. A store that is later
+flushed, or that faults in its second page, may already have sent the
+prefetch of a line that it translated.
 
 4.5 L1D atomics
 ---------------
@@ -565,7 +577,7 @@ result is correct and a test must accept both.
        physical doubleword and the byte mask. A late result in the cycle of
        the invalidation also sees the marks set in that cycle. The halves of
        a split load are compared in L2 like any load, and its late result
-       makes every younger marked load a candidate.
+       is compared on the doubleword and bytes of each half.
    * - An invalidation of a load's line while the load is in L4
      - The load counts as written back, as in the row above.
    * - A flush in the same cycle as dispatch

@@ -247,7 +247,8 @@ to two such stores a cycle, oldest first, and lowers the store issue ready of
 a pipe in the cycle in which it replays into that pipe.
 
 The prefetch is skipped while the L1D is offline and when its line equals
-the last line prefetched by the same pipe. Store data is written into the SQ
+the last line prefetched by the same pipe. A part of a split store at the
+ROB head prefetches only when it asks for it (Section 9.6). Store data is written into the SQ
 entry in the cycle it arrives, on either data port.
 
 3.4 Commit and CSB drain
@@ -976,7 +977,12 @@ another page never squashes a marked load. Each half of a split load is
 compared in its L2 on its own doubleword and mask. Pipe 0 shows the half's
 address on its L2 port with the valid low and raises ``l2_half_o``, which
 enters only this compare, so the half uses the comparator of the pipe and
-adds no compare to the 64-entry pick. A late result is compared only in
+adds no compare to the 64-entry pick. The late result of a split load is
+compared on both halves, because its LQ entry holds a virtual address. The
+ordering unit sends the physical doubleword and byte mask of each half with
+the result (``late_req_t``). The first half takes the compare of other late
+results, and the second half has a compare of its own in each entry, which
+is used only by split results. A late result is compared only in
 the cycle it is taken, and it also sees the loads that an invalidation marks
 in that cycle. The head load keeps miss data that arrives with the
 invalidation of its line, and a younger load marked in that cycle must not
@@ -1086,26 +1092,37 @@ The parts are sent in the order of the table below. Every page of a split
 load is translated at the head without a fault before any part of it reads
 the L1D. The first page is translated again there because the DTLB entry that
 the first pass used may have been replaced since, and the new walk may fault.
+A split store translates its first part before its second, so a fault of its
+first page is always found first and gives the first faulting byte as
+``tval``.
 
 ======= ========================= ================= ============================
 Part    Sent for                  Byte mask         Page
 ======= ========================= ================= ============================
 Probe   split load that crosses   empty             first, virtual
         a page
-Second  every split access        second doubleword second, virtual
+Second  split load                second doubleword second, virtual
 First   split load                first doubleword  first, physical, from the
                                                     probe or from the second
                                                     part in one page
 First   split store               first doubleword  first, virtual
+Second  split store               second doubleword second, virtual
 ======= ========================= ================= ============================
 
 A probe is translated in L1 and sends no L1D request and no search. The L1D
 request of a second part whose page faults is killed in L2, as for any load
 that faults. The first part of a load carries its physical page with the
 ``translated`` bit of ``lq_replay_t`` and makes no DTLB lookup, so no fault can
-follow a read. A store part, and the first pass of a split store, send no
-write prefetch, because the store can still fault in its other page. The
-sequences of the two kinds are given in the table below.
+follow a read.
+
+The first pass of a split store sends the write prefetch of its first line
+like any store. At the head the second part of a store asks for the prefetch
+of its own line with the ``prefetch`` bit of ``st_replay_t``, which the
+sequencer sets only when the first doubleword is the last of its line. The
+first part leaves the bit low, so every line of the store is asked for once,
+and the skip rules of the store pipe (Section 3.3) still apply. A prefetch is
+a hint, so one sent for a store that then faults in its other page does no
+harm. The sequences of the two kinds are given in the table below.
 
 ============ ==================================================================
 Operation    Sequence at the ROB head
@@ -1127,7 +1144,10 @@ Split store  Waits for address and data and until the SQ holds no committed
 A part that faults ends the sequence with a head completion that carries the
 cause of a load or a store. Its ``tval`` is the first byte of the second page
 when the second part of a page crossing faults, and the access address when
-the page of the first byte faults, which includes a crossing inside one page.
+the probe or the first part faults or the access lies in one page. The first
+page of a load is translated by the probe before its second part, and that
+of a store by its first part, so a second-page fault is reported only when
+the first page translates.
 A split store that faults sets nothing in the split page register and never
 reaches the CSB. A flush that kills the head operation
 ends the sequence in any state, and any half still in a pipe is killed there
@@ -1145,9 +1165,11 @@ register of two physical pages is enough.
 
 The halves of a split load are compared with the RVWMO marked loads in L2
 (Section 9.2). The LQ entry of a split load keeps its virtual address, so
-its result on the late port cannot be compared by address. That result
-makes every younger marked load a squash candidate instead, which covers a
-load marked between a half's L2 and its miss data at the cost of a replay.
+its result on the late port carries the physical doubleword and byte mask
+of each half, from the two pages that the sequencer keeps and the access
+address. A younger marked load becomes a squash candidate only when it
+overlaps one of the halves, which covers a load marked between a half's L2
+and its miss data.
 
 10. Flow control and reset
 ==========================
