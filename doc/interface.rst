@@ -230,8 +230,9 @@ page faults too, and when the access lies in one page. It is the first byte
 of the second page only when the first page translates and the second page
 faults. A store that faults never reaches the CSB, and a load that faults
 never writes back. Both pages of a crossing load are translated before
-either part reads the L1D. A crossing load writes back only after every
-older store has been written to the L1D.
+either part reads the L1D, and at the ROB head a crossing store translates
+its first part before its second, both on DTLB port 2. A crossing load
+writes back only after every older store has been written to the L1D.
 
 ========================== ==== =============================================
 Cause                      Code Raised by
@@ -399,14 +400,14 @@ by the L1D.
 
 ``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
 ahead of the write. It is a hint that the L1D may drop, with no response.
-Port *k* belongs to store pipe *k*. A prefetch is shown in S2 of a pass
-whose DTLB lookup in S1 hits without a fault, for the line of the store, SC
-or AMO. A store that crosses a doubleword prefetches the line of its first
-byte in that way. When its second part lies in another line, that line is
-prefetched on port 0 in S2 of the second part's pass at the ROB head, in
-the cycle after the DTLB request of the second page on port 2. The first
-part sends none, so a store whose parts share a line sends one. A prefetch
-is not sent while the L1D is offline (``STATUS[24]`` low), nor when its line
+Port *k* belongs to store pipe *k*. A store, SC or AMO whose DTLB lookup in
+S1 hits without a fault shows the prefetch of its line in S2 of that pass. A
+store that crosses a doubleword does so when it is issued, or replayed after
+a DTLB miss, for the line of its first byte. Its parts at the ROB head send no prefetch, except a second
+part that lies in another line, which shows the prefetch of its own line on
+port 0 in its S2, the cycle after its DTLB request on port 2. A crossing
+store whose parts share a line therefore sends one prefetch. A prefetch is
+not sent while the L1D is offline (``STATUS[24]`` low), nor when its line
 equals the last line prefetched on the same port. A store that is later
 flushed, or that faults in its second page, may already have sent the
 prefetch of a line that it translated.
