@@ -480,6 +480,7 @@ package hw_lsu_pkg;
     logic       valid;
     sq_ptr_t    sq_ptr;
     logic       half;
+    logic       prefetch;  // a half that asks for the write prefetch of its line
     vpn_t       page;
     page_ofs_t  offset;
     byte_mask_t mask;
@@ -592,11 +593,18 @@ package hw_lsu_pkg;
     xdata_t     data;         // as written, not aligned
   } sq_head_t;
 
+  // Physical doublewords and bytes of the two halves of a split load
+  typedef struct packed {
+    dw_addr_t   [1:0] dw;
+    byte_mask_t [1:0] mask;
+  } split_halves_t;
+
   // Late writeback request of the ordering unit
   typedef struct packed {
-    logic valid;
-    logic busy;   // flop copy of valid before the flush check, holds off miss data
-    wb_t  wb;
+    logic          valid;
+    logic          busy;    // flop copy of valid before the flush check, holds off miss data
+    wb_t           wb;
+    split_halves_t halves;  // split load result, for the marked-load compare
   } late_req_t;
 
   // Event pulses counted by the register block

@@ -323,6 +323,7 @@ module hw_lsu_lq
   logic                      head_at_rob;
   logic                      late_lr;
   logic                      late_split;
+  logic                      late_split_busy;
   logic                      late_load;
   lq_idx_t                   late_idx;
   entry_vec_t                fill_wb;
@@ -380,6 +381,10 @@ module hw_lsu_lq
   assign late_split = late_req_i.valid && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LOAD)
                       && split_q[head_q.idx];
   assign late_load = late_lr || late_split || (fill_wb != '0);
+
+  // Flop select of the split halves for the compare, ahead of the flush check of the request
+  assign late_split_busy = late_req_i.busy && valid_q[head_q.idx] && (op_q[head_q.idx] == OP_LOAD)
+                           && split_q[head_q.idx];
   assign late_idx = late_req_i.valid ? head_q.idx : fill_i.id;
 
   hw_lsu_lq_search #(
@@ -420,6 +425,8 @@ module hw_lsu_lq
       .late_i         (late_load),
       .late_split_i   (late_split),
       .late_idx_i     (late_idx),
+      .split_busy_i   (late_split_busy),
+      .late_halves_i  (late_req_i.halves),
       .inv_valid_i    (inv_valid_i),
       .inv_line_i     (inv_line_i),
       .inval_hit_o    (inval_hit),

@@ -53,9 +53,11 @@ module hw_lsu_lq_search
     input ld_l4_t      [LD_PIPES-1:0] l4_i,
 
     // Result taken for the late port
-    input logic    late_i,
-    input logic    late_split_i,
-    input lq_idx_t late_idx_i,
+    input logic          late_i,
+    input logic          late_split_i,
+    input logic          split_busy_i,
+    input lq_idx_t       late_idx_i,
+    input split_halves_t late_halves_i,
 
     // Results
     output logic       [LQ_DEPTH-1:0] inval_hit_o,
@@ -203,7 +205,8 @@ module hw_lsu_lq_search
 
     logic unused_late;
     assign unused_late = ^{
-      late_i, late_split_i, late_idx_i, l2_half_i, exec_younger_i, late_younger_i
+      late_i, late_split_i, split_busy_i, late_idx_i, late_halves_i, l2_half_i, exec_younger_i,
+      late_younger_i
     };
 
     `HW_ASSERT_NEVER(a_mark_tso, mark_i != '0)
@@ -216,6 +219,7 @@ module hw_lsu_lq_search
     entry_vec_t                late_hit;
     entry_vec_t                late_marked;
     dw_addr_t                  late_dw;
+    byte_mask_t                late_mask;
 
     for (genvar p = 0; p < LD_PIPES; p++) begin : g_exec
       always_comb begin
@@ -230,9 +234,10 @@ module hw_lsu_lq_search
     end
 
     // Miss data or an LR result, read from the entry of the late load. A split
-    // load's entry holds its virtual address, so its result squashes every
-    // younger marked load instead, which is rare and only costs a replay.
-    assign late_dw = dw_i[late_idx_i];
+    // load's entry holds its virtual address, so its result brings the
+    // physical doubleword of each half, and the second half has its own compare.
+    assign late_dw   = split_busy_i ? late_halves_i.dw[0] : dw_i[late_idx_i];
+    assign late_mask = split_busy_i ? late_halves_i.mask[0] : mask_i[late_idx_i];
 
     // The late result is compared only in the cycle it is taken, so marks set
     // in that cycle count too. A younger load marked then would otherwise keep
@@ -243,8 +248,9 @@ module hw_lsu_lq_search
       for (int i = 0; i < LQ_DEPTH; i++) begin
         late_hit[i] = late_i && valid_i[i] && late_marked[i] && done_i[i] && load_i[i]
                    && late_younger_i[i]
-                   && (late_split_i || ((dw_i[i] == late_dw)
-                                        && overlap(mask_i[i], mask_i[late_idx_i])));
+                   && (((dw_i[i] == late_dw) && overlap(mask_i[i], late_mask))
+                       || (late_split_i && (dw_i[i] == late_halves_i.dw[1])
+                           && overlap(mask_i[i], late_halves_i.mask[1])));
       end
     end
 
@@ -258,6 +264,20 @@ module hw_lsu_lq_search
 
     `HW_ASSERT_NEVER(a_late_dead, late_i && !valid_i[late_idx_i])
     `HW_ASSERT_NEVER(a_late_unsearched, late_i && !late_split_i && !searched_i[late_idx_i])
+
+    // The halves of a split result are the two doublewords of one crossing access
+    `HW_ASSERT(a_late_split_busy, late_split_i |-> split_busy_i)
+    `HW_ASSERT_NEVER(a_late_fill_split_busy, late_i && !late_split_i && split_busy_i)
+    `HW_ASSERT(a_late_halves_adjacent,
+               late_split_i
+               |-> (late_halves_i.dw[1][DW_IN_PAGE_W-1:0]
+                    == late_halves_i.dw[0][DW_IN_PAGE_W-1:0] + DW_IN_PAGE_W'(1))
+                   && late_halves_i.mask[0][7] && late_halves_i.mask[1][0])
+    `HW_ASSERT(a_late_halves_one_page,
+               late_split_i && !(&late_halves_i.dw[0][DW_IN_PAGE_W-1:0])
+               |-> (late_halves_i.dw[1][DW_ADDR_W-1:DW_IN_PAGE_W]
+                    == late_halves_i.dw[0][DW_ADDR_W-1:DW_IN_PAGE_W]))
+    `HW_COVER(c_late_split_squash, late_split_i && (late_hit != '0))
   end
 
   // ===========================================================================

@@ -13,6 +13,7 @@ module hw_lsu_order_split
     // Head operation held by the ordering unit
     input logic                               start_i,
     input logic                               start_probe_i,
+    input logic                               start_store_i,
     input logic                               kill_i,
     input logic                               store_i,
     input logic      [VPN_W+DW_IN_PAGE_W-1:0] vdw_i,
@@ -31,12 +32,13 @@ module hw_lsu_order_split
     input  half_rsp_t  st_half_i,
 
     // Outcome
-    output logic       load_done_o,
-    output xdata_t     load_data_o,
-    output logic       store_done_o,
-    output logic       fault_o,
-    output exc_cause_e fault_cause_o,
-    output vaddr_t     fault_tval_o,
+    output logic          load_done_o,
+    output xdata_t        load_data_o,
+    output split_halves_t load_halves_o,
+    output logic          store_done_o,
+    output logic          fault_o,
+    output exc_cause_e    fault_cause_o,
+    output vaddr_t        fault_tval_o,
 
     // Split page register of the SQ
     output logic split_done_o,
@@ -52,14 +54,17 @@ module hw_lsu_order_split
     SPLIT_FILL = 2'd3   // load half missed, waiting for its miss data
   } split_state_e;
 
-  // Parts in the order they are sent
+  // Parts of a load in the order they are sent. A store sends its first doubleword first.
   typedef enum logic [1:0] {
     PART_PROBE = 2'd0,  // first page of a split load, translated without a read
     PART_HIGH  = 2'd1,  // second doubleword
     PART_LOW   = 2'd2   // first doubleword
   } split_part_e;
 
+  localparam int unsigned DwInLineW = LINE_OFS_W - DWORD_OFS_W;
+
   typedef logic [VPN_W+DW_IN_PAGE_W-1:0] vdw_t;
+  typedef logic [DW_IN_PAGE_W-1:0] dw_idx_t;
 
   split_state_e         state_q;
   split_state_e         state_d;
@@ -81,7 +86,10 @@ module hw_lsu_order_split
   xdata_t               high_data_d;
 
   logic                 page_cross;
+  logic                 line_cross;
+  split_part_e          last_part;
   logic                 part_translated;
+  dw_idx_t              high_dw_idx;
   vdw_t                 half_vdw;
   logic         [ 15:0] split_bytes;
   byte_mask_t           half_mask;
@@ -100,7 +108,9 @@ module hw_lsu_order_split
 
   // The second half starts at the next doubleword, which may be in the next page
   assign page_cross = &vdw_i[DW_IN_PAGE_W-1:0];
+  assign line_cross = &vdw_i[DwInLineW-1:0];
   assign half_vdw = vdw_i + vdw_t'(part_q == PART_HIGH);
+  assign last_part = store_i ? PART_HIGH : PART_LOW;
   assign split_bytes = 16'(dword_mask(3'd0, size_i)) << dw_ofs_i;
 
   always_comb begin
@@ -128,13 +138,16 @@ module hw_lsu_order_split
   end
 
   always_comb begin
-    st_half_req        = '0;
-    st_half_req.valid  = 1'b1;
-    st_half_req.sq_ptr = sq_ptr_i;
-    st_half_req.half   = 1'b1;
-    st_half_req.page   = half_vdw[VPN_W+DW_IN_PAGE_W-1:DW_IN_PAGE_W];
-    st_half_req.offset = {half_vdw[DW_IN_PAGE_W-1:0], 3'b000};
-    st_half_req.mask   = half_mask;
+    st_half_req          = '0;
+    st_half_req.valid    = 1'b1;
+    st_half_req.sq_ptr   = sq_ptr_i;
+    st_half_req.half     = 1'b1;
+    st_half_req.page     = half_vdw[VPN_W+DW_IN_PAGE_W-1:DW_IN_PAGE_W];
+    st_half_req.offset   = {half_vdw[DW_IN_PAGE_W-1:0], 3'b000};
+    st_half_req.mask     = half_mask;
+
+    // The first pass of the store prefetched its first line
+    st_half_req.prefetch = (part_q == PART_HIGH) && line_cross;
   end
 
   // ===========================================================================
@@ -154,9 +167,20 @@ module hw_lsu_order_split
 
   assign load_data_o = load_format(split_joined, 3'd0, size_i, is_unsigned_i);
   assign load_done_o = !kill_i && half_taken && (part_q == PART_LOW) && !store_i;
-  assign store_done_o = !kill_i && half_taken && (part_q == PART_LOW) && store_i;
+  assign store_done_o = !kill_i && half_taken && (part_q == PART_HIGH) && store_i;
 
-  // Only a fault of the next page names the next doubleword
+  // Halves of the load result, for the marked-load compare of the LQ
+  assign high_dw_idx = vdw_i[DW_IN_PAGE_W-1:0] + dw_idx_t'(1);
+
+  always_comb begin
+    load_halves_o.dw[0]   = {ppn_lo_q, vdw_i[DW_IN_PAGE_W-1:0]};
+    load_halves_o.dw[1]   = {ppn_hi_q, high_dw_idx};
+    load_halves_o.mask[0] = split_bytes[7:0];
+    load_halves_o.mask[1] = split_bytes[15:8];
+  end
+
+  // Only a fault of the next page names the next doubleword. The first page of either kind is
+  // translated before it, so a fault there is the first faulting byte.
   assign fault_o = !kill_i && (state_q == SPLIT_WAIT) && half_rsp.valid
                 && (half_rsp.status == HALF_FAULT);
   assign fault_cause_o = half_rsp.cause;
@@ -181,7 +205,7 @@ module hw_lsu_order_split
     unique case (state_q)
       SPLIT_IDLE: begin
         if (start_i) begin
-          part_d  = start_probe_i ? PART_PROBE : PART_HIGH;
+          part_d  = start_probe_i ? PART_PROBE : start_store_i ? PART_LOW : PART_HIGH;
           state_d = SPLIT_SEND;
         end
       end
@@ -204,7 +228,7 @@ module hw_lsu_order_split
         if ((state_q == SPLIT_WAIT) && half_rsp.valid && (part_q == PART_HIGH)
             && ((half_rsp.status == HALF_DATA) || (half_rsp.status == HALF_MISS))) begin
           ppn_hi_d = half_rsp.ppn;
-          if (!page_cross) begin
+          if (!page_cross && !store_i) begin
             ppn_lo_d = half_rsp.ppn;
           end
         end
@@ -212,7 +236,11 @@ module hw_lsu_order_split
         if (kill_i) begin
           state_d = SPLIT_IDLE;
         end else if (half_taken) begin
-          if (part_q == PART_PROBE) begin
+          if (part_q == last_part) begin
+            ppn_we_d     = store_i;
+            split_done_d = store_i;
+            state_d      = SPLIT_IDLE;
+          end else if (part_q == PART_PROBE) begin
             ppn_lo_d = half_rsp.ppn;
             part_d   = PART_HIGH;
             state_d  = SPLIT_SEND;
@@ -221,12 +249,9 @@ module hw_lsu_order_split
             part_d      = PART_LOW;
             state_d     = SPLIT_SEND;
           end else begin
-            if (store_i) begin
-              ppn_we_d     = 1'b1;
-              ppn_lo_d     = half_rsp.ppn;
-              split_done_d = 1'b1;
-            end
-            state_d = SPLIT_IDLE;
+            ppn_lo_d = half_rsp.ppn;
+            part_d   = PART_HIGH;
+            state_d  = SPLIT_SEND;
           end
         end else if ((state_q == SPLIT_WAIT) && half_rsp.valid) begin
           unique case (half_rsp.status)
@@ -291,6 +316,10 @@ module hw_lsu_order_split
   `HW_ASSERT_NEVER(a_probe_miss,
                    ld_half_i.valid && (ld_half_i.status == HALF_MISS) && (part_q == PART_PROBE))
   `HW_ASSERT_ONEHOT0(a_one_outcome, {load_done_o, store_done_o, fault_o})
+  `HW_ASSERT(a_store_first_part_first, start_i && start_store_i |=> (part_q == PART_LOW))
+  `HW_ASSERT_NEVER(a_store_probe_part, store_i && (state_q != SPLIT_IDLE) && (part_q == PART_PROBE))
+  `HW_ASSERT_NEVER(a_first_part_prefetch,
+                   st_half_req_o.valid && st_half_req_o.prefetch && st_half_req_o.mask[7])
   `HW_ASSERT_KNOWN(a_outputs_known, {ld_half_req_o.valid, st_half_req_o.valid, split_done_o,
                                      split_ppn_we_o})
 
@@ -298,6 +327,10 @@ module hw_lsu_order_split
   `HW_COVER(c_split_load_retry, ld_half_i.valid && (ld_half_i.status == HALF_RETRY))
   `HW_COVER(c_split_load_fault, ld_half_i.valid && (ld_half_i.status == HALF_FAULT))
   `HW_COVER(c_split_store_fault, st_half_i.valid && (st_half_i.status == HALF_FAULT))
+  `HW_COVER(
+      c_store_second_page_fault,
+      st_half_i.valid && (st_half_i.status == HALF_FAULT) && (part_q == PART_HIGH) && page_cross)
+  `HW_COVER(c_store_second_line_prefetch, st_half_req_o.valid && st_half_req_o.prefetch)
   `HW_COVER(c_probe_fault,
             ld_half_i.valid && (ld_half_i.status == HALF_FAULT) && (part_q == PART_PROBE))
 

@@ -58,6 +58,7 @@ module hw_lsu_st_pipe
     byte_mask_t mask;
     logic       split;
     logic       half;
+    logic       prefetch;
     logic       exc;
     exc_cause_e cause;
   } st_ctx_t;
@@ -134,15 +135,17 @@ module hw_lsu_st_pipe
     s0_ctx.mask     = dword_mask(s0_byte_ofs, sq_rd_i.size);
     s0_ctx.split    = !s0_atomic && crosses_dword(s0_byte_ofs, sq_rd_i.size);
     s0_ctx.half     = s0_half;
+    s0_ctx.prefetch = 1'b1;
     s0_ctx.exc      = s0_atomic && misaligned(s0_byte_ofs, sq_rd_i.size);
     s0_ctx.cause    = EXC_STORE_MISALIGNED;
 
     if (s0_half) begin
-      s0_ctx.page   = replay_i.page;
-      s0_ctx.offset = replay_i.offset;
-      s0_ctx.mask   = replay_i.mask;
-      s0_ctx.split  = 1'b0;
-      s0_ctx.exc    = 1'b0;
+      s0_ctx.page     = replay_i.page;
+      s0_ctx.offset   = replay_i.offset;
+      s0_ctx.mask     = replay_i.mask;
+      s0_ctx.split    = 1'b0;
+      s0_ctx.prefetch = replay_i.prefetch;
+      s0_ctx.exc      = 1'b0;
     end
   end
 
@@ -215,12 +218,11 @@ module hw_lsu_st_pipe
     s1_o.cause       = s1_tlb_fault ? s1_tlb_cause : s1_q.cause;
   end
 
-  // Write-permission prefetch, skipped for a repeat of the last line. A split store can still
-  // fault in its other page at the ROB head, so neither its first pass nor its halves prefetch.
+  // Write-permission prefetch, skipped for a repeat of the last line. The first pass of a split
+  // store prefetches its first line, and at the ROB head only a second half in a new line asks.
   assign s1_line      = {s1_tlb_ppn, s1_q.offset[PAGE_OFS_W-1:LINE_OFS_W]};
   assign s1_pf_repeat = pf_line_valid_q && (s1_line == pf_line_q);
-  assign s1_pf        = s1_live && s1_tlb_hit && l1d_online_i && !s1_pf_repeat
-                        && !s1_q.split && !s1_q.half;
+  assign s1_pf        = s1_live && s1_tlb_hit && s1_q.prefetch && l1d_online_i && !s1_pf_repeat;
 
   // ===========================================================================
   // S2 violation search and prefetch
@@ -311,11 +313,15 @@ module hw_lsu_st_pipe
   `HW_ASSERT(a_half_at_head, half_o.valid |-> (s3_rob_id_q == rob_head_id_i))
   `HW_ASSERT(a_done_after_search, s3_o.valid |-> $past(search_o.valid))
   `HW_ASSERT(a_prefetch_after_hit, pf_valid_o |-> $past(s1_live && s1_tlb_hit))
+  `HW_ASSERT(a_half_prefetch_new_line,
+             s0_half && replay_i.prefetch
+             |-> replay_i.mask[0] && (replay_i.offset[LINE_OFS_W-1:DWORD_OFS_W] == '0))
   `HW_ASSERT_KNOWN(a_valids_known, {dtlb_req_valid_o, s1_o.valid, search_o.valid, s3_o.valid,
                                     pf_valid_o})
 
   `HW_COVER(c_tlb_miss_refill_seen, s1_o.valid && s1_o.refill_seen)
   `HW_COVER(c_prefetch_skipped, s1_o.valid && s1_tlb_hit && l1d_online_i && !s1_pf)
   `HW_COVER(c_split_store, s1_o.valid && s1_o.split && s1_tlb_hit)
+  `HW_COVER(c_half_prefetch, s1_pf && s1_q.half)
 
 endmodule
