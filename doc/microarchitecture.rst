@@ -1169,7 +1169,8 @@ its result on the late port carries the physical doubleword and byte mask
 of each half, from the two pages that the sequencer keeps and the access
 address. A younger marked load becomes a squash candidate only when it
 overlaps one of the halves, which covers a load marked between a half's L2
-and its miss data.
+and its miss data. A load marked after a half that hit has read the L1D is
+taken too, at the cost of a replay.
 
 10. Flow control and reset
 ==========================
