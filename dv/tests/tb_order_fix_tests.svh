@@ -77,8 +77,10 @@ class tb_order_fix_tests extends tb_review_tests;
     return line[LINE_ADDR_W-1:PAGE_OFS_W-LINE_OFS_W] == ppn;
   endfunction
 
-  // A read that is not killed, or a write prefetch, of a page counts as reaching the L1D
-  function void check_no_access(ppn_t ppn, string what);
+  // A read that is not killed, or a write prefetch, of a page counts as reaching the L1D. The
+  // first pass of a crossing store may prefetch the line of its first byte, which translates.
+  function void check_no_access(ppn_t ppn, string what, bit first_line_allowed = 0,
+                                line_addr_t first_line = '0);
     tb_sample_t s;
     s = env.last_sample;
     for (int p = 0; p < LD_PIPES; p++) begin
@@ -87,6 +89,7 @@ class tb_order_fix_tests extends tb_review_tests;
       end
     end
     for (int p = 0; p < ST_PIPES; p++) begin
+      if (first_line_allowed && s.l1d_pf_line[p] == first_line) continue;
       if (s.l1d_pf_valid[p] && in_page(s.l1d_pf_line[p], ppn)) begin
         tb_error($sformatf("%s: store pipe %0d prefetched line %h", what, p, s.l1d_pf_line[p]));
       end
@@ -165,7 +168,8 @@ class tb_order_fix_tests extends tb_review_tests;
       env.disp.stop_at = access_prog[r] + 1;
       for (int i = 0; i < FaultLimit && env.rob.traps == traps && !too_many_errors(); i++) begin
         tick();
-        check_no_access(FirstPpn, what);
+        check_no_access(FirstPpn, what, store && (kind == SECOND_PAGE),
+                        {FirstPpn, {(PAGE_OFS_W - LINE_OFS_W) {1'b1}}});
         check_no_access(SecondPpn, what);
       end
       if (env.rob.traps != traps + 1) begin
