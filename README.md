@@ -308,12 +308,11 @@ Each entry below is one known issue, with its reason.
 
 1. Loads and stores that cross a doubleword run only at the ROB head, one at
    a time, after the store buffers drain (loads) or the SQ holds no committed
-   store (stores). A split store sends no write prefetch, so its halves can
-   miss in the L1D. The late-port result of a split load squashes every
-   younger RVWMO marked load, not only those it overlaps. If the first page of
-   a split store turns faulting only at the head and its second page faults
-   too, `tval` names the second page. This was found by reading and has no
-   test.
+   store (stores). The RVWMO compare of a split load's late result on both
+   halves adds a second doubleword compare to each LQ entry, which has not
+   been through synthesis or timing. That compare also takes a marked load
+   that overlaps a half which read the L1D before the mark was set, and such
+   a load is replayed without need.
 2. Timing at 400 MHz is not met after two attempts. The best figures are those
    of the first attempt, on commit 64e5fda, which had neither the S3 drop of
    parking candidates, the barrier compare in L0 nor the physical marked-load
