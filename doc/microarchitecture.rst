@@ -982,8 +982,10 @@ compared on both halves, because its LQ entry holds a virtual address. The
 ordering unit sends the physical doubleword and byte mask of each half with
 the result (``late_req_t``). The first half takes the compare of other late
 results, and the second half has a compare of its own in each entry, which
-is used only by split results. A late result is compared only in
-the cycle it is taken, and it also sees the loads that an invalidation marks
+is used only by split results. The first half is chosen for the shared
+compare by the flop copy of the request's valid (``busy``), so the choice
+adds no path from the flush inputs. A late result is compared only in the
+cycle it is taken, and it also sees the loads that an invalidation marks
 in that cycle. The head load keeps miss data that arrives with the
 invalidation of its line, and a younger load marked in that cycle must not
 keep the old value. Only loads are candidates, so an LR, SC or AMO that the
