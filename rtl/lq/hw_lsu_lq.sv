@@ -429,6 +429,7 @@ module hw_lsu_lq
       .late_i         (late_load),
       .late_split_i   (late_split),
       .late_idx_i     (late_idx),
+      .late_halves_i  (late_req_i.halves),
       .inv_valid_i    (inv_valid_i),
       .inv_line_i     (inv_line_i),
       .inval_line_o   (inval_line),

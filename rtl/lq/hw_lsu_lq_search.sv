@@ -13,24 +13,24 @@ module hw_lsu_lq_search
     input logic rst_ni,
 
     // Entry state
-    input lq_ptr_t                               head_i,
+    input lq_ptr_t                                 head_i,
     input logic       [ST_PIPES-1:0][LQ_DEPTH-1:0] store_younger_i,
     input logic       [LD_PIPES-1:0][LQ_DEPTH-1:0] exec_younger_i,
-    input logic       [LQ_DEPTH-1:0]             late_younger_i,
-    input logic       [LQ_DEPTH-1:0]             valid_i,
-    input logic       [LQ_DEPTH-1:0]             searched_i,
-    input logic       [LQ_DEPTH-1:0]             load_i,
-    input logic       [LQ_DEPTH-1:0]             split_i,
-    input logic       [LQ_DEPTH-1:0]             done_i,
-    input logic       [LQ_DEPTH-1:0]             mark_i,
-    input logic       [LQ_DEPTH-1:0]             retire_i,
-    input logic       [LQ_DEPTH-1:0]             rob_head_i,
-    input dw_addr_t   [LQ_DEPTH-1:0]             dw_i,
-    input byte_mask_t [LQ_DEPTH-1:0]             mask_i,
-    input logic       [LQ_DEPTH-1:0]             fwd_valid_i,
-    input sq_ptr_t    [LQ_DEPTH-1:0]             fwd_sq_i,
-    input rob_id_t    [LQ_DEPTH-1:0]             rob_id_i,
-    input ssit_idx_t  [LQ_DEPTH-1:0]             ssit_idx_i,
+    input logic       [LQ_DEPTH-1:0]               late_younger_i,
+    input logic       [LQ_DEPTH-1:0]               valid_i,
+    input logic       [LQ_DEPTH-1:0]               searched_i,
+    input logic       [LQ_DEPTH-1:0]               load_i,
+    input logic       [LQ_DEPTH-1:0]               split_i,
+    input logic       [LQ_DEPTH-1:0]               done_i,
+    input logic       [LQ_DEPTH-1:0]               mark_i,
+    input logic       [LQ_DEPTH-1:0]               retire_i,
+    input logic       [LQ_DEPTH-1:0]               rob_head_i,
+    input dw_addr_t   [LQ_DEPTH-1:0]               dw_i,
+    input byte_mask_t [LQ_DEPTH-1:0]               mask_i,
+    input logic       [LQ_DEPTH-1:0]               fwd_valid_i,
+    input sq_ptr_t    [LQ_DEPTH-1:0]               fwd_sq_i,
+    input rob_id_t    [LQ_DEPTH-1:0]               rob_id_i,
+    input ssit_idx_t  [LQ_DEPTH-1:0]               ssit_idx_i,
 
     // ROB
     input rob_id_t rob_head_id_i,
@@ -54,9 +54,10 @@ module hw_lsu_lq_search
     input logic        [LD_PIPES-1:0] l4_pass_i,
 
     // Result taken for the late port
-    input logic    late_i,
-    input logic    late_split_i,
-    input lq_idx_t late_idx_i,
+    input logic          late_i,
+    input logic          late_split_i,
+    input lq_idx_t       late_idx_i,
+    input split_halves_t late_halves_i,
 
     // Results
     output logic       [LQ_DEPTH-1:0] inval_line_o,
@@ -213,7 +214,8 @@ module hw_lsu_lq_search
 
     logic unused_late;
     assign unused_late = ^{
-      late_i, late_split_i, late_idx_i, l2_half_i, exec_younger_i, late_younger_i
+      late_i, late_split_i, late_idx_i, late_halves_i, l2_half_i, exec_younger_i,
+      late_younger_i
     };
 
     `HW_ASSERT_NEVER(a_mark_tso, mark_i != '0)
@@ -226,6 +228,7 @@ module hw_lsu_lq_search
     entry_vec_t                late_hit;
     entry_vec_t                late_marked;
     dw_addr_t                  late_dw;
+    byte_mask_t                late_mask;
 
     for (genvar p = 0; p < LD_PIPES; p++) begin : g_exec
       always_comb begin
@@ -240,9 +243,10 @@ module hw_lsu_lq_search
     end
 
     // Miss data or an LR result, read from the entry of the late load. A split
-    // load's entry holds its virtual address, so its result squashes every
-    // younger marked load instead, which is rare and only costs a replay.
-    assign late_dw = dw_i[late_idx_i];
+    // load's entry holds its virtual address, so its result brings the
+    // physical doubleword of each half, and the second half has its own compare.
+    assign late_dw = late_split_i ? late_halves_i.dw[0] : dw_i[late_idx_i];
+    assign late_mask = late_split_i ? late_halves_i.mask[0] : mask_i[late_idx_i];
 
     // The late result is compared only in the cycle it is taken, so marks set
     // in that cycle count too. A younger load marked then would otherwise keep
@@ -253,8 +257,9 @@ module hw_lsu_lq_search
       for (int i = 0; i < LQ_DEPTH; i++) begin
         late_hit[i] = late_i && valid_i[i] && late_marked[i] && done_i[i] && load_i[i]
                    && late_younger_i[i]
-                   && (late_split_i || ((dw_i[i] == late_dw)
-                                        && overlap(mask_i[i], mask_i[late_idx_i])));
+                   && (((dw_i[i] == late_dw) && overlap(mask_i[i], late_mask)) ||
+            (late_split_i && (dw_i[i] == late_halves_i.dw[1]) &&
+             overlap(mask_i[i], late_halves_i.mask[1])));
       end
     end
 
@@ -270,6 +275,18 @@ module hw_lsu_lq_search
     `HW_ASSERT_NEVER(a_late_dead, late_i && !valid_i[late_idx_i])
     `HW_ASSERT_NEVER(a_late_unsearched, late_i && !late_split_i && !searched_i[late_idx_i])
     `HW_ASSERT_NEVER(a_mark_squash_head, |(inval_squash & (retire_i | rob_head_i)))
+
+    // The halves of a split result are the two doublewords of one crossing access
+    `HW_ASSERT(a_late_halves_adjacent,
+               late_split_i
+               |-> (late_halves_i.dw[1][DW_IN_PAGE_W-1:0]
+                    == late_halves_i.dw[0][DW_IN_PAGE_W-1:0] + DW_IN_PAGE_W'(1))
+                   && late_halves_i.mask[0][7] && late_halves_i.mask[1][0])
+    `HW_ASSERT(a_late_halves_one_page,
+               late_split_i && !(&late_halves_i.dw[0][DW_IN_PAGE_W-1:0])
+               |-> (late_halves_i.dw[1][DW_ADDR_W-1:DW_IN_PAGE_W]
+                    == late_halves_i.dw[0][DW_ADDR_W-1:DW_IN_PAGE_W]))
+    `HW_COVER(c_late_split_squash, late_split_i && (late_hit != '0))
   end
 
   // ===========================================================================
@@ -452,10 +469,10 @@ module hw_lsu_lq_search
     // then for its L2 candidate. Its entry cannot be reallocated in between,
     // because a flush blocks allocation in its own cycle and the next.
     for (int p = 0; p < LD_PIPES; p++) begin
-      cand_d[1+p].rob_id                   = rob_id_i[cand[1+p].idx];
-      cand_d[1+p].train.load_idx           = ssit_idx_i[cand[1+p].idx];
-      cand_d[1+LD_PIPES+p].rob_id          = cand_q[1+p].rob_id;
-      cand_d[1+LD_PIPES+p].train.load_idx  = cand_q[1+p].train.load_idx;
+      cand_d[1+p].rob_id                  = rob_id_i[cand[1+p].idx];
+      cand_d[1+p].train.load_idx          = ssit_idx_i[cand[1+p].idx];
+      cand_d[1+LD_PIPES+p].rob_id         = cand_q[1+p].rob_id;
+      cand_d[1+LD_PIPES+p].train.load_idx = cand_q[1+p].train.load_idx;
     end
   end
 
@@ -576,7 +593,7 @@ module hw_lsu_lq_search
 
   always_comb begin
     for (int c = 0; c < CANDS; c++) begin
-      cand_valid[c]  = cand_q[c].valid;
+      cand_valid[c] = cand_q[c].valid;
       cand_rob_id[c] = cand_q[c].rob_id;
       keep[c] = cand_valid[c] && took_data[c] && violates[c] && !killed[c];
     end
