@@ -4,6 +4,8 @@
 
 class tb_env;
 
+  typedef line_addr_t line_queue_t[$];
+
   tb_cfg        cfg;
   int unsigned  seed;
   tb_page_table pt;
@@ -75,9 +77,10 @@ class tb_env;
     end
     if (cfg.l1d_prewarm) begin
       foreach (prog.ops[i]) begin
-        if (prog.ops[i].op != OP_FENCE && prog.ops[i].op != OP_FENCE_I) begin
-          l1d.prewarm(line_of(prog.ops[i].va));
-        end
+        line_queue_t lines;
+        if (prog.ops[i].op == OP_FENCE || prog.ops[i].op == OP_FENCE_I) continue;
+        lines = lines_of(prog.ops[i].va, tb_bytes(prog.ops[i].size));
+        foreach (lines[k]) l1d.prewarm(lines[k]);
       end
     end
     if (cfg.tlb_prewarm) dtlb.prewarm();
@@ -87,6 +90,18 @@ class tb_env;
     paddr_t pa;
     pa = pt.translate(va);
     return pa[PA_W-1:LINE_OFS_W];
+  endfunction
+
+  // Every line an access touches, each byte translated on its own, so that
+  // both pages of a crossing access are found
+  function line_queue_t lines_of(vaddr_t va, int unsigned size);
+    line_queue_t lines;
+    for (int unsigned i = 0; i < size; i++) begin
+      line_addr_t line;
+      line = line_of(va + vaddr_t'(i));
+      if (lines.size() == 0 || lines[$] != line) lines.push_back(line);
+    end
+    return lines;
   endfunction
 
   function bit finished();

@@ -403,27 +403,26 @@ class tb_review_tests extends tb_test_base;
     return w;
   endfunction
 
-  // Value the reference model will expect when the entry retires
+  // Value the reference model will expect when the entry retires. Every byte
+  // is translated on its own, so a crossing access reads both of its pages.
   function xdata_t arch_value(int idx);
     tb_rob_entry_t e;
-    paddr_t        pa;
+    paddr_t        load_pa[8];
     xdata_t        raw;
     int unsigned   size;
     e    = env.rob.q[idx];
-    pa   = pa_of(e.op.va);
     size = tb_bytes(e.op.size);
-    raw  = env.ref_model.mem.read_value(pa, size);
+    raw  = env.ref_model.read_access(e.op.va, size);
+    for (int unsigned b = 0; b < size; b++) load_pa[b] = pa_of(e.op.va + vaddr_t'(b));
     for (int i = 0; i < idx; i++) begin
       tb_rob_entry_t older;
-      paddr_t        store_pa;
       older = env.rob.q[i];
       if (older.phantom || older.wrong_path || older.op.op != OP_STORE) continue;
-      store_pa = pa_of(older.op.va);
-      for (int unsigned b = 0; b < size; b++) begin
-        paddr_t byte_pa;
-        byte_pa = pa + paddr_t'(b);
-        if (byte_pa >= store_pa && byte_pa < store_pa + paddr_t'(tb_bytes(older.op.size))) begin
-          raw[8*b+:8] = older.op.data[8*int'(byte_pa-store_pa)+:8];
+      for (int unsigned s = 0; s < tb_bytes(older.op.size); s++) begin
+        paddr_t store_pa;
+        store_pa = pa_of(older.op.va + vaddr_t'(s));
+        for (int unsigned b = 0; b < size; b++) begin
+          if (load_pa[b] == store_pa) raw[8*b+:8] = older.op.data[8*s+:8];
         end
       end
     end

@@ -5,27 +5,37 @@
 // One dispatched instance of a memory operation, as the ports show it
 class tb_squash_op;
 
+  typedef paddr_t pa_queue_t[$];
+
   int          serial;
   rob_id_t     rob_id;
   tb_op_t      op;
   lq_ptr_t     lq_ptr;
   sq_ptr_t     sq_ptr;
   paddr_t      pa;
+  paddr_t      bytes[$];
   int unsigned size;
+  int unsigned halves;
+  bit          head_half;
   longint      killed;
   longint      addr_cycle;
   longint      miss_l1;
   longint      value_l1;
   longint      wb_cycle;
 
-  function new(int serial, tb_rob_entry_t e, paddr_t pa);
+  // Every byte is translated on its own, so a crossing access holds the
+  // bytes of both of its pages
+  function new(int serial, tb_rob_entry_t e, tb_page_table pt);
     this.serial = serial;
     rob_id      = e.rob_id;
     op          = e.op;
     lq_ptr      = e.lq_ptr;
     sq_ptr      = e.sq_ptr;
-    this.pa     = pa;
     size        = tb_bytes(e.op.size);
+    for (int unsigned i = 0; i < size; i++) bytes.push_back(pt.translate(e.op.va + vaddr_t'(i)));
+    pa          = bytes[0];
+    halves      = 0;
+    head_half   = 1'b0;
     killed      = -1;
     addr_cycle  = -1;
     miss_l1     = -1;
@@ -41,8 +51,32 @@ class tb_squash_op;
     return op.op == OP_STORE || op.op == OP_SC || op.op == OP_AMO;
   endfunction
 
+  function bit crosses();
+    return int'(op.va[2:0]) + int'(size) > 8;
+  endfunction
+
   function bit overlaps(tb_squash_op other);
-    return pa < other.pa + paddr_t'(other.size) && other.pa < pa + paddr_t'(size);
+    foreach (bytes[i]) foreach (other.bytes[j]) if (bytes[i] == other.bytes[j]) return 1;
+    return 0;
+  endfunction
+
+  // Physical doublewords of the bytes, first byte's first
+  function pa_queue_t dwords();
+    pa_queue_t dws;
+    foreach (bytes[i]) if (dws.size() == 0 || dws[$] != bytes[i] >> 3) dws.push_back(bytes[i] >> 3);
+    return dws;
+  endfunction
+
+  // The same operation seen through the bytes of one doubleword, which is
+  // what one pass of a split store searches
+  function tb_squash_op part(paddr_t dw);
+    tb_squash_op view;
+    view = new this;
+    view.bytes.delete();
+    foreach (bytes[i]) if (bytes[i] >> 3 == dw) view.bytes.push_back(bytes[i]);
+    view.pa   = view.bytes[0];
+    view.size = view.bytes.size();
+    return view;
   endfunction
 
   function bit live_at(longint cycle);
@@ -88,6 +122,7 @@ class tb_squash_monitor;
   tb_squash_op loads_by_dw   [paddr_t][$];
   tb_squash_op stores_by_dw  [paddr_t][$];
 
+  int unsigned half_writes;
   int unsigned barrier_issues;
   int unsigned barrier_requests;
   int unsigned barrier_kills;
@@ -98,6 +133,7 @@ class tb_squash_monitor;
   function new(tb_env env);
     this.env    = env;
     next_serial = 0;
+    half_writes = 0;
     for (int p = 0; p < ST_PIPES; p++) store_issue[p] = null;
   endfunction
 
@@ -135,7 +171,7 @@ class tb_squash_monitor;
       op = lookup_rob(s.late_wb.rob_id);
       if (op != null && op.wb_cycle < 0) begin
         op.wb_cycle = tb_cycle;
-        if (op.op.op == OP_LOAD) begin
+        if (op.op.op == OP_LOAD && !op.crosses()) begin
           op.value_l1 = op.miss_l1;
           if (op.miss_l1 < 0) unexplained_late++;
         end else begin
@@ -185,14 +221,43 @@ class tb_squash_monitor;
     end
   endfunction
 
+  // The ROB head when it is a split store
+  function tb_squash_op head_split_store();
+    tb_squash_op op;
+    if (env.rob.q.size() == 0 || env.rob.q[0].phantom) return null;
+    op = lookup_rob(env.rob.q[0].rob_id);
+    if (op == null || op.op.op != OP_STORE || !op.crosses()) return null;
+    return op;
+  endfunction
+
+  // The first pass of a split store searches its first doubleword only. At
+  // the ROB head its second half and then its first half pass through store
+  // pipe 0, each searching its own doubleword.
   function void store_addresses(tb_sample_t s, tb_drive_t d);
     for (int p = 0; p < ST_PIPES; p++) begin
-      int port;
+      int          port;
+      bit          hit;
+      tb_squash_op head;
       port = LD_PIPES + p;
-      if (store_issue[p] != null && s.dtlb_req_valid[port] && s.dtlb_rsp[port].hit &&
-          !s.dtlb_rsp[port].page_fault && !s.dtlb_rsp[port].access_fault) begin
+      hit  = s.dtlb_req_valid[port] && s.dtlb_rsp[port].hit && !s.dtlb_rsp[port].page_fault &&
+          !s.dtlb_rsp[port].access_fault;
+      head = (p == 0 && store_issue[p] == null) ? head_split_store() : null;
+      if (store_issue[p] != null && hit) begin
         store_issue[p].addr_cycle = tb_cycle;
-        address_writes[tb_cycle].push_back(store_issue[p]);
+        if (store_issue[p].crosses()) begin
+          address_writes[tb_cycle].push_back(store_issue[p].part(store_issue[p].dwords()[0]));
+        end else begin
+          address_writes[tb_cycle].push_back(store_issue[p]);
+        end
+      end else if (head != null && s.dtlb_req_valid[port] && head.halves < 2) begin
+        if (hit) begin
+          tb_squash_op::pa_queue_t dws;
+          dws = head.dwords();
+          address_writes[tb_cycle].push_back(head.part(dws[(head.halves == 0) ? 1 : 0]));
+          address_writes[tb_cycle][$].head_half = 1'b1;
+          head.halves++;
+          half_writes++;
+        end
       end else if (store_issue[p] == null && s.dtlb_req_valid[port]) begin
         store_replays++;
       end
@@ -238,20 +303,22 @@ class tb_squash_monitor;
     if (!(|d.disp_valid && s.disp_ready && !d.flush_valid)) return;
     for (int k = 0; k < DISP_WIDTH; k++) begin
       int          idx;
-      tb_squash_op op;
-      paddr_t      dw;
+      tb_squash_op             op;
+      tb_squash_op::pa_queue_t dws;
       if (!d.disp_valid[k]) continue;
       idx = env.rob.find(d.disp_slot[k].rob_id);
       if (idx < 0) continue;
-      op = new(next_serial, env.rob.q[idx], env.pt.translate(env.rob.q[idx].op.va));
+      op = new(next_serial, env.rob.q[idx], env.pt);
       next_serial++;
       ops.push_back(op);
       by_rob[op.rob_id] = op;
       if (op.op.op != OP_STORE) by_lq[op.lq_ptr.idx] = op;
       if (op.is_store()) by_sq[op.sq_ptr.idx] = op;
-      dw = op.pa >> 3;
-      if (op.is_load()) loads_by_dw[dw].push_back(op);
-      if (op.is_store()) stores_by_dw[dw].push_back(op);
+      dws = op.dwords();
+      foreach (dws[i]) begin
+        if (op.is_load()) loads_by_dw[dws[i]].push_back(op);
+        if (op.is_store()) stores_by_dw[dws[i]].push_back(op);
+      end
     end
   endfunction
 
@@ -275,17 +342,39 @@ class tb_squash_monitor;
   // True violations
   // ===========================================================================
 
+  typedef tb_squash_op op_queue_t[$];
+
+  // Loads or stores of any doubleword that the operation touches, once each
+  function op_queue_t near(tb_squash_op op, bit stores);
+    op_queue_t               found;
+    bit                      seen [int];
+    tb_squash_op::pa_queue_t dws;
+    dws = op.dwords();
+    foreach (dws[d]) begin
+      op_queue_t list;
+      if (stores && stores_by_dw.exists(dws[d])) list = stores_by_dw[dws[d]];
+      if (!stores && loads_by_dw.exists(dws[d])) list = loads_by_dw[dws[d]];
+      foreach (list[i]) begin
+        if (seen.exists(list[i].serial)) continue;
+        seen[list[i].serial] = 1'b1;
+        found.push_back(list[i]);
+      end
+    end
+    return found;
+  endfunction
+
   // The load took its value in a pass whose L1 was no later than the
   // store's S1, so its search did not see the store, and no store between
-  // the two that its search did see supplied the bytes instead. An LR reads
-  // at the ROB head once every older store is written, so it never violates.
+  // the two that its search did see supplied the bytes instead. An LR or a
+  // split load reads at the ROB head once every older store is written, so
+  // it never violates.
   function int violation(tb_squash_op store, tb_squash_op load, longint cycle);
     tb_squash_op stores[$];
-    if (load.op.op != OP_LOAD) return 0;
+    if (load.op.op != OP_LOAD || load.crosses()) return 0;
     if (load.serial <= store.serial || !load.overlaps(store) || !load.live_at(cycle + 1)) return 0;
     if (load.value_l1 < 0) return (load.wb_cycle < 0) ? -1 : 0;
     if (load.value_l1 > cycle) return 0;
-    stores = stores_by_dw[load.pa>>3];
+    stores = near(load, 1);
     foreach (stores[i]) begin
       tb_squash_op between;
       between = stores[i];
@@ -302,7 +391,7 @@ class tb_squash_monitor;
     tb_squash_op writes[$];
     tb_squash_op older [$];
     if (load == null) return;
-    older = stores_by_dw[load.pa>>3];
+    older = near(load, 1);
     foreach (older[i]) begin
       if (older[i].serial < load.serial && older[i].overlaps(load)) begin
         tb_info($sformatf("  older %s address written in cycle %0d, killed in cycle %0d",
@@ -316,7 +405,7 @@ class tb_squash_monitor;
       string       why;
       if (!writes[k].overlaps(load)) continue;
       why    = (writes[k].serial > load.serial) ? "it is younger than the load" : "";
-      stores = stores_by_dw[load.pa>>3];
+      stores = near(load, 1);
       foreach (stores[i]) begin
         if (stores[i].serial > writes[k].serial && stores[i].serial < load.serial &&
             stores[i].overlaps(load) && stores[i].addr_cycle >= 0 &&
@@ -340,7 +429,7 @@ class tb_squash_monitor;
     writes = address_writes[cycle];
     foreach (writes[k]) begin
       tb_squash_op loads[$];
-      loads = loads_by_dw[writes[k].pa>>3];
+      loads = near(writes[k], 0);
       foreach (loads[j]) begin
         if (violation(writes[k], loads[j], cycle) == 1 && loads[j].live_at(live_cycle) &&
             (oldest == null || loads[j].serial < oldest.serial)) begin
