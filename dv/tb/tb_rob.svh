@@ -39,6 +39,7 @@ class tb_rob;
 
   // Interrupt taken by the first flush of the head that reaches the LSU
   bit                  interrupt_pending;
+  bit                  interrupt_when_empty;
   int unsigned         interrupts;
   longint              interrupt_cycle;
 
@@ -382,6 +383,15 @@ class tb_rob;
     lq_ptr_t lq_ptr;
     sq_ptr_t sq_ptr;
     idx = find(id);
+    if (idx < 0 && q.size() == 0 && id == head_id && interrupt_when_empty) begin
+      flush_count[int'(flush_cur_kind)]++;
+      interrupt_pending = 1'b0;
+      interrupt_cycle   = tb_cycle;
+      interrupts++;
+      sched.kill(id, head_id);
+      disp.rewind(-1, 1'b0, '0, 1'b0, '0);
+      return;
+    end
     if (idx < 0) begin
       tb_error($sformatf("testbench: flush of rob %0d, which is not live", id));
       return;
@@ -493,6 +503,13 @@ class tb_rob;
     flush_next      = best >= 0;
     flush_next_id   = (best >= 0) ? q[best].rob_id : '0;
     flush_next_kind = best_kind;
+
+    // An interrupt with nothing in flight flushes from the next ROB id
+    if (interrupt_pending && interrupt_when_empty && q.size() == 0) begin
+      flush_next      = 1'b1;
+      flush_next_id   = head_id;
+      flush_next_kind = FLUSH_NUKE;
+    end
 
     // Retire completed operations older than the flush point
     limit           = (best >= 0) ? best : q.size();
