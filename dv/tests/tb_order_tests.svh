@@ -1056,14 +1056,18 @@ class tb_order_tests extends tb_review_tests;
   // ===========================================================================
 
   // Fences, LR/SC pairs, AMOs, loads and stores with stress on every channel,
-  // flushes of the head and interrupts against the reference model
+  // flushes of the head and interrupts against the reference model. The ROB
+  // holds up to one id less than the id space, and wide gaps of other
+  // operations let the live ids span most of it while they wrap.
   task automatic order_random_flush();
-    bit stop;
+    bit          stop;
+    int unsigned widest;
     cfg.set_stress();
     // Kept low because a head flush before the request restarts the wait for
     // the store buffers to drain
     cfg.head_nuke_pct = 2;
-    cfg.rob_capacity  = 32;
+    cfg.rob_capacity  = ROB_IDS - 1;
+    cfg.gap_max       = 10;
     build_env();
     start_monitor();
     env.prog.map_data_pages(env.pt, 4, 1);
@@ -1082,11 +1086,16 @@ class tb_order_tests extends tb_review_tests;
     env.disp.stop_at = env.prog.ops.size();
     start();
 
-    stop = 1'b0;
+    stop   = 1'b0;
+    widest = 0;
     fork
       while (!stop) begin
         cycles(rng.range(300, 1500));
         if (!env.in_reset) env.rob.interrupt_pending = 1'b1;
+      end
+      while (!stop) begin
+        cycles(1);
+        if (env.rob.q.size() > widest) widest = env.rob.q.size();
       end
     join_none
     run_program(200000);
@@ -1100,7 +1109,12 @@ class tb_order_tests extends tb_review_tests;
             mon.atomics_seen,
             mon.drained_fences
             ));
+    tb_info($sformatf("live ROB ids spanned up to %0d of %0d, ids wrapped %0d times", widest,
+                      ROB_IDS, env.rob.wrapped_ids));
     if (env.rob.interrupts == 0 || mon.atomics_seen == 0) tb_error("case not exercised");
+    if (widest < ROB_IDS * 3 / 4 || env.rob.wrapped_ids < 2) begin
+      tb_error("live ROB ids spanned under three quarters of the ids or wrapped under twice");
+    end
   endtask
 
 endclass
