@@ -17,6 +17,7 @@ package tb_test_pkg;
   `include "tb_split_tests.svh"
   `include "tb_lq_split_tests.svh"
   `include "tb_order_tests.svh"
+  `include "tb_gap_tests.svh"
   `include "tb_tests.svh"
 
 endpackage
