@@ -16,6 +16,7 @@ package tb_test_pkg;
   `include "tb_order_fix_tests.svh"
   `include "tb_split_tests.svh"
   `include "tb_lq_split_tests.svh"
+  `include "tb_s2_review_tests.svh"
   `include "tb_order_tests.svh"
   `include "tb_tests.svh"
 

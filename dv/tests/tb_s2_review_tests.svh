@@ -1,0 +1,323 @@
+// =============================================================================
+// tb_s2_review_tests.svh : violation pick without ROB ports in S2
+// =============================================================================
+
+class tb_s2_review_tests extends tb_review_tests;
+
+  function new(tb_test_base host);
+    super.new(host);
+  endfunction
+
+  virtual function bit handles(string test);
+    case (test)
+      "s2_flush_pick",
+      "s2_inval_window":
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  virtual task automatic run_named(string test);
+    case (test)
+      "s2_flush_pick":   s2_flush_pick();
+      "s2_inval_window": s2_inval_window();
+      default:           tb_error($sformatf("unknown test '%s'", test));
+    endcase
+  endtask
+
+  function bit request_in(longint cycle, output rob_id_t id);
+    foreach (replay_cycles[i]) begin
+      if (replay_cycles[i] == cycle) begin
+        id = replay_ids[i];
+        return 1;
+      end
+    end
+    id = '0;
+    return 0;
+  endfunction
+
+  function bit flush_at(int prog, longint cycle);
+    int idx;
+    idx = env.rob.find_prog(prog);
+    if (idx < 0) return 0;
+    env.rob.q[idx].replay_pending = 1'b1;
+    env.rob.q[idx].replay_cycle   = cycle;
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Store violation with flushes in S2 and S3
+  // ===========================================================================
+  // Store S resolves in cycle T + 1 (S1) over two overlapping younger loads.
+  // Load B has written back and is the LQ candidate. The older load A is in
+  // L2, L3 or L4 of its first pass in S2, or has written back. Flushes kill B
+  // in S2, in S3, in S2 and again in S3 from an older point, or kill A and B
+  // in S2. The request in S3 must name A whenever A is spared, and never a
+  // load killed by a flush of S2 or S3.
+
+  localparam int unsigned AStages[4] = '{2, 3, 4, 9};
+
+  task automatic s2_flush_pick();
+    int     store_prog[16];
+    int     early_prog[16];
+    int     a_prog    [16];
+    int     mid_prog  [16];
+    int     late_prog [16];
+    int     b_prog    [16];
+    int     rounds;
+    int     requests;
+    directed_cfg();
+    build_env();
+    env.prog.map_data_pages(env.pt, 4, 0);
+    rounds = 16;
+    for (int r = 0; r < rounds; r++) begin
+      vaddr_t x;
+      vaddr_t y;
+      x             = env.prog.page_va(1) + vaddr_t'(r * 64);
+      y             = env.prog.page_va(2) + vaddr_t'(r * 64);
+      store_prog[r] = add_store(x, 64'h5252_0000_0000_0000 + 64'(r), 1);
+      early_prog[r] = add_load(y, 1);
+      a_prog[r]     = add_load(x, 1);
+      mid_prog[r]   = add_load(y + 64'd8, 1);
+      late_prog[r]  = add_load(y + 64'd16, 1);
+      b_prog[r]     = add_load(x, 1);
+    end
+    start();
+
+    requests = 0;
+    for (int r = 0; r < rounds && !too_many_errors(); r++) begin
+      tb_review_watch a;
+      tb_review_watch b;
+      int unsigned    stage;
+      int unsigned    variant;
+      longint         t;
+      rob_id_t        a_id;
+      rob_id_t        b_id;
+      rob_id_t        named;
+      bit             a_spared;
+      string          what;
+      stage   = AStages[r%4];
+      variant = r / 4;
+      what    = $sformatf("round %0d, load A in %s in S2, flush variant %0d", r,
+                          (stage > 4) ? "the LQ" : $sformatf("L%0d", stage), variant);
+      env.l1d.prewarm(env.line_of(env.prog.page_va(1) + vaddr_t'(r * 64)));
+      a                = watch(a_prog[r], 0);
+      b                = watch(b_prog[r], 0);
+      env.disp.stop_at = b_prog[r] + 1;
+      wait_dispatched(b_prog[r], what);
+      ticks(2);
+      void'(release_issue(b_prog[r], tb_cycle + 2));
+      wait_completed(b_prog[r], "load B");
+      if (stage > 4) begin
+        void'(release_issue(a_prog[r], tb_cycle + 2));
+        wait_completed(a_prog[r], "load A");
+      end
+      a_id = rob_id_of(a_prog[r]);
+      b_id = rob_id_of(b_prog[r]);
+
+      // Store S0 in cycle t, S2 in t + 2 and S3 in t + 3
+      t    = tb_cycle + 8;
+      void'(release_issue(store_prog[r], t));
+      if (stage <= 4) void'(release_issue(a_prog[r], t + 2 - longint'(stage)));
+      case (variant)
+        0: void'(flush_at(late_prog[r], t + 2));
+        1: void'(flush_at(late_prog[r], t + 3));
+        2: begin
+          void'(flush_at(late_prog[r], t + 2));
+          void'(flush_at(mid_prog[r], t + 3));
+        end
+        default: void'(flush_at(early_prog[r], t + 2));
+      endcase
+      a_spared = variant != 3;
+      tick_until(t + 5);
+
+      if (stage <= 4 && a.first_issue != t + 2 - longint'(stage)) begin
+        tb_error($sformatf("%s: load A issued in cycle %0d, not %0d, case not exercised", what,
+                           a.first_issue, t + 2 - longint'(stage)));
+      end
+      if (request_in(t + 3, named)) requests++;
+      if (a_spared) begin
+        if (!request_in(t + 3, named)) begin
+          tb_error($sformatf("%s: no replay request in S3 (cycle %0d) for load A", what, t + 3));
+        end else if (named != a_id) begin
+          tb_error($sformatf("%s: replay request in S3 names rob %0d, expected load A (rob %0d)",
+                             what, named, a_id));
+        end
+      end else if (request_in(t + 3, named)) begin
+        tb_error($sformatf("%s: replay request in S3 names rob %0d, killed by the flush of S2",
+                           what, named));
+      end
+      if (request_in(t + 2, named) && named == b_id) begin
+        tb_error($sformatf("%s: replay request names load B, killed in that cycle", what));
+      end
+
+      // Every held load of the round runs once the flushes are done
+      released[early_prog[r]] = 1'b1;
+      released[mid_prog[r]]   = 1'b1;
+      released[late_prog[r]]  = 1'b1;
+      released[a_prog[r]]     = 1'b1;
+      released[b_prog[r]]     = 1'b1;
+      foreach (released[prog]) void'(release_issue(prog, tb_cycle + 2));
+      finish_round(what, 600);
+      void'(retired_ok(a, "load A"));
+      void'(retired_ok(b, "load B"));
+    end
+    finish_program();
+    tb_info($sformatf("%0d rounds, %0d replay requests in S3", rounds, requests));
+  endtask
+
+  // ===========================================================================
+  // Invalidation squash around the retire window
+  // ===========================================================================
+  // Loads of one line have written back while retirement is held. The line
+  // is invalidated in cycle T, in which the ROB retires a chosen number of
+  // the oldest loads or none. A held load of another line can sit among
+  // them. The expected request in T + 1 is found from the ports of cycle T:
+  // RVTSO names the oldest written-back load of the line that is neither at
+  // the ROB head nor retired in T, and RVWMO makes no request because no
+  // older load executes after the invalidation.
+
+  typedef struct {
+    int unsigned loads;
+    int          gap;
+    bit          retire;
+    bit          wrap;
+  } window_case_t;
+
+  task automatic s2_inval_window();
+    window_case_t cases      [$];
+    int           line_progs [$][$];
+    int           gap_prog   [$];
+    int           lq_count;
+    int           squashes;
+    int           retired_named;
+    directed_cfg();
+    build_env();
+    env.prog.map_data_pages(env.pt, 4, 0);
+
+    // Four retire, two retire ahead of a held load, none retire with a
+    // candidate at the ROB head, two entries only, and the first two again
+    // with the LQ head at index 62
+    cases.push_back('{loads: 6, gap: -1, retire: 1, wrap: 0});
+    cases.push_back('{loads: 5, gap: 2, retire: 1, wrap: 0});
+    cases.push_back('{loads: 4, gap: -1, retire: 0, wrap: 0});
+    cases.push_back('{loads: 2, gap: -1, retire: 0, wrap: 0});
+    cases.push_back('{loads: 2, gap: -1, retire: 1, wrap: 0});
+    cases.push_back('{loads: 6, gap: -1, retire: 1, wrap: 1});
+    cases.push_back('{loads: 5, gap: 1, retire: 1, wrap: 1});
+    lq_count = 0;
+    foreach (cases[c]) begin
+      vaddr_t x;
+      int     progs[$];
+      x = env.prog.page_va(1) + vaddr_t'(c * 64);
+      if (cases[c].wrap) begin
+        int fill;
+        fill = (62 - lq_count % 64 + 64) % 64;
+        for (int i = 0; i < fill; i++) begin
+          int unsigned offset;
+          offset = 8 * (i % 8);
+          void'(add_load(env.prog.page_va(3) + vaddr_t'(offset)));
+        end
+        lq_count += fill;
+      end
+      gap_prog.push_back(-1);
+      for (int i = 0; i < int'(cases[c].loads); i++) begin
+        if (i == cases[c].gap) begin
+          gap_prog[c] = add_load(env.prog.page_va(2) + vaddr_t'(c * 64), 1);
+          lq_count++;
+        end
+        progs.push_back(add_load(x + vaddr_t'(8 * i)));
+        lq_count++;
+      end
+      line_progs.push_back(progs);
+    end
+    start();
+
+    squashes      = 0;
+    retired_named = 0;
+    foreach (cases[c]) begin
+      int          progs[$];
+      int          last;
+      int          expected;
+      rob_id_t     expected_id;
+      int          retiring;
+      longint      t;
+      rob_id_t     named;
+      rob_id_t     head;
+      string       what;
+      if (too_many_errors()) break;
+      progs = line_progs[c];
+      last  = progs[progs.size()-1];
+      what  = $sformatf("case %0d: %0d loads, gap %0d, retire %0b, wrap %0b", c,
+                        cases[c].loads, cases[c].gap, cases[c].retire, cases[c].wrap);
+
+      // Everything before the case retires, then the case's loads wait
+      env.disp.stop_at = progs[0];
+      finish_round($sformatf("%s, before the case", what), 3000);
+      cfg.retire_stall_pct = 100;
+      env.disp.stop_at     = last + 1;
+      wait_dispatched(last, what);
+      foreach (progs[i]) wait_completed(progs[i], "load of the line");
+      ticks(4);
+      if (cases[c].wrap && lq_of(progs[0]) != lq_idx_t'(62)) begin
+        tb_error($sformatf("%s: first load in LQ index %0d, not 62, case not exercised", what,
+                           lq_of(progs[0])));
+      end
+
+      // Retirement and the invalidation both reach the LSU in cycle t
+      t = tb_cycle + 2;
+      if (cases[c].retire) cfg.retire_stall_pct = 0;
+      invalidate_line(env.prog.page_va(1) + vaddr_t'(c * 64));
+      tick_until(t - 1);
+      retiring = int'(env.rob.ld_retire_next);
+      head     = env.rob.head_id;
+      expected    = -1;
+      expected_id = '0;
+      foreach (progs[i]) begin
+        int idx;
+        idx = env.rob.find_prog(progs[i]);
+        if (idx < 0 || idx < retiring || env.rob.q[idx].rob_id == head) continue;
+        if (env.rob.q[idx].wb_count == 0) continue;
+        if (expected < 0) begin
+          expected    = progs[i];
+          expected_id = env.rob.q[idx].rob_id;
+        end
+      end
+      tick_until(t);
+      if (!env.last_drive.l1d_inv_valid || env.last_drive.ld_retire_cnt != 3'(retiring)) begin
+        tb_error($sformatf("%s: invalidation or retire count not shown in cycle %0d", what, t));
+      end
+      if (cases[c].retire && retiring == 0) begin
+        tb_error($sformatf("%s: no load retired in cycle %0d, case not exercised", what, t));
+      end
+      // The testbench ROB fixes its retire count a cycle ahead, so it can
+      // retire the named load in the cycle of the request
+      tick_until(t + 1);
+      if (expected >= 0 && env.rob.find_prog(expected) < 0) retired_named++;
+      tick_until(t + 2);
+      if (mem_model == MM_RVTSO && expected >= 0) begin
+        if (!request_in(t + 1, named)) begin
+          tb_error($sformatf("%s: no replay request in cycle %0d", what, t + 1));
+        end else if (named != expected_id) begin
+          tb_error($sformatf("%s: replay request in cycle %0d names rob %0d, expected rob %0d",
+                             what, t + 1, named, expected_id));
+        end else begin
+          squashes++;
+        end
+      end else if (request_in(t + 1, named)) begin
+        tb_error($sformatf("%s: replay request in cycle %0d for rob %0d, none expected", what,
+                           t + 1, named));
+      end
+      cfg.retire_stall_pct = 0;
+      if (gap_prog[c] >= 0) begin
+        released[gap_prog[c]] = 1'b1;
+        void'(release_issue(gap_prog[c], tb_cycle + 2));
+      end
+      finish_round(what, 600);
+    end
+    finish_program();
+    tb_info($sformatf("%0d cases, %0d invalidation squashes, %0d expected loads retired in the request cycle",
+                      cases.size(), squashes, retired_named));
+  endtask
+
+endclass
