@@ -13,7 +13,20 @@ a failing case that they could show. A second reading of the plan found the
 cases DR-15 to DR-20. Every later change to the architecture is reviewed in
 the same way and adds its rows here. The review of the change that lets the
 CSB hold entries back and, in the RVWMO build, drain out of order found the
-cases numbered from CSB-1 on.
+cases numbered from CSB-1 on. The review of the change that
+takes the ROB ports off the S2 pick of the violation search, and in the RVTSO
+build picks the four oldest LQ entries apart, found the cases numbered from
+S2-1 on. A killed load reported as the violator, a killed LQ candidate beside
+an older spared load in L2, L3 or L4 or in the LQ, and a flush in S2 followed
+by a flush in S3 found no fault and are run by ``dv test s2_flush_pick``. The
+RVTSO window with fewer than four valid entries, with a retire count of four,
+with a candidate at the ROB head and across the LQ head wrap found none apart
+from S2-1 and is run by ``dv test s2_inval_window``. Head advance, retirement
+and a flush in one cycle, an entry freed in S2 and allocated again in S3, a
+split load half in S3, miss data or a late result killed in its cycle, an
+invalidation squash with a store violation in one cycle, and two store pipes
+that match different loads were worked through the rules only and found no
+fault.
 
 The findings, their fixes and the tests that cover them are listed in the
 table below. Sections named in the fix column are those of the *Headway-LSU
@@ -401,4 +414,36 @@ Microarchitecture Specification*.
        its physical doubleword and byte mask, using the compare of pipe 0.
        The late-port result of a split load makes every younger marked load
        a squash candidate. Section "Memory order".
+     - ``dv test split_load_marks``
+   * - S2-1
+     - RVTSO: the line of written-back loads X and Y is invalidated in
+       cycle *T*, in which the ROB head, an older operation, retires. X is
+       neither at the ROB head nor retiring in *T*, so S2 picks it. In
+       *T* + 1 the ROB, whose retire count was decided before the request
+       could be seen, retires X while ``replay_valid_o`` names it. The
+       request is lost, and Y, which read its value ahead of an older load
+       M that has not executed, is never reported. M then reads a flag
+       written after the invalidated data and Y keeps the old data.
+     - Medium
+     - The interface rule that the ROB flushes a named load before it
+       retires it can only be met by a path from ``replay_valid_o`` into
+       ``ld_retire_cnt_i`` in the same cycle. The *Interface
+       Specification*, section "ROB", should state that a load named in a
+       cycle is not counted by ``ld_retire_cnt_i`` of that cycle, and the
+       testbench ROB should hold it back. The testbench ROB fixes its
+       retire count a cycle ahead and drops a request for a retired load,
+       so no test can show the lost report yet.
+     - ``dv test s2_inval_window`` counts the expected loads that the
+       testbench ROB retires in the request cycle, and checks only the port
+   * - S2-2
+     - The table of inputs shown to S2 without their kill omits the split
+       load half of pipe 0 (``l2_half_o``), which enters the marked-load
+       compare. A design that keeps the L2 kill on it, as the pipe does
+       elsewhere, puts the flush port back on the 64-entry pick that the
+       change takes it off. Either choice is correct in function, because
+       a split load runs at the ROB head, so a flush that kills its half
+       kills every candidate.
+     - Low
+     - Add a row for the split load half in L2 of pipe 0, shown before the
+       kill of L2, to the table in Section "Violations and recovery".
      - ``dv test split_load_marks``
