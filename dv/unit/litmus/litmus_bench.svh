@@ -2,6 +2,15 @@
 // litmus_bench.svh : litmus iterations, outcome counts and verdict
 // =============================================================================
 
+// Timed shapes, in cycles
+localparam int unsigned DrainReaderLow  = 12;
+localparam int unsigned DrainReaderHigh = 28;
+localparam int unsigned DrainSkew       = 24;
+localparam int unsigned MissFillLow     = 20;
+localparam int unsigned MissFillHigh    = 28;
+localparam int unsigned MissInjectLow   = 4;
+localparam int unsigned MissInjectHigh  = 30;
+
 class litmus_bench;
 
   typedef enum int {
@@ -92,7 +101,7 @@ class litmus_bench;
   // Published results for the relaxed outcome of each shape, used only to
   // check the enumeration: 1 where the build allows it
   function bit published(string name, string variant);
-    if (variant inside {"byte", "word", "cross", "fault"}) variant = "plain";
+    if (variant inside {"byte", "word", "cross", "fault", "drain", "miss"}) variant = "plain";
     if (variant != "plain") return (name == "SB" && variant == "tso");
     if (name == "SB") return 1;
     return build == MM_RVWMO;
@@ -165,6 +174,45 @@ class litmus_bench;
   endfunction
 
   // ===========================================================================
+  // Timed shapes
+  // ===========================================================================
+
+  // The drain and miss shapes aim at their relaxed outcome, so their harts
+  // and L1D run without random stalls and their lines are placed by hand
+  function bit timed();
+    return shape.variant inside {"drain", "miss"};
+  endfunction
+
+  // Cycles from the first cycle of an iteration to a hart's first dispatch.
+  // In MP the reader's loads must fall between the write of y's full line
+  // and the write of x's held-back entry.
+  function int unsigned start_delay(int h);
+    if (!timed()) return rng.range(0, 12);
+    if (shape.variant == "miss") return rng.range(0, 2);
+    if (shape.name == "MP") return (h == 0) ? 0 : rng.range(DrainReaderLow, DrainReaderHigh);
+    return rng.range(0, DrainSkew);
+  endfunction
+
+  // In IRIW each reader holds the line of its second load and misses on its
+  // first, whose miss data comes after both injected writes
+  function void place_timed(line_addr_t lines[$]);
+    memory.steady();
+    if (shape.variant == "miss") begin
+      memory.fill_min = MissFillLow;
+      memory.fill_max = MissFillHigh;
+    end
+    for (int h = 0; h < LITMUS_HARTS; h++) begin
+      foreach (lines[l]) begin
+        bit held;
+        if (shape.variant == "miss") held = l != h;
+        else if (shape.name == "MP" && h == 1) held = 1'b1;
+        else held = rng.chance(50);
+        memory.cache(h, lines[l], held);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Iterations
   // ===========================================================================
 
@@ -187,7 +235,7 @@ class litmus_bench;
     sized = shape.variant inside {"byte", "word"};
 
     // A crossing x keeps clear of y's slots on a shared line
-    if (rng.chance(25)) begin
+    if (!timed() && rng.chance(25)) begin
       locs[0] = page + paddr_t'(8 * rng.range(0, (shape.variant == "cross") ? 2 : 3));
       locs[1] = page + paddr_t'(32 + 8 * rng.range(0, 3));
     end else begin
@@ -210,6 +258,7 @@ class litmus_bench;
       sizes.push_back(loc_bytes[l]);
     end
     memory.set_lines(lines, used, sizes);
+    if (timed()) place_timed(lines);
 
     first = tb_cycle + 2;
     for (int h = 0; h < LITMUS_HARTS; h++) begin
@@ -223,17 +272,20 @@ class litmus_bench;
         o.size = shape.locs[o.loc].size;
         if (o.fault) faults = 1'b1;
         listing.push_back(o);
-        vas.push_back(vaddr_t'(locs[o.loc]));
+        vas.push_back(vaddr_t'(locs[o.loc]) + vaddr_t'(o.delta));
       end
       harts[h].map_page(0, page, 1'b1);
       if (shape.loc_count > 2) harts[h].map_page(1, fault_page, !faults);
       set_guards(h);
       harts[h].draw_timing();
-      harts[h].load_program(listing, vas, first + longint'(rng.range(0, 12)));
+      if (timed()) harts[h].steady();
+      harts[h].load_program(listing, vas, first + longint'(start_delay(h)));
     end
     for (int t = LITMUS_HARTS; t < LITMUS_THREADS; t++) begin
       foreach (shape.threads[t][i]) begin
-        memory.inject(first + longint'(rng.range(0, 40)), locs[shape.threads[t][i].loc],
+        int unsigned delay;
+        delay = timed() ? rng.range(MissInjectLow, MissInjectHigh) : rng.range(0, 40);
+        memory.inject(first + longint'(delay), locs[shape.threads[t][i].loc],
                       xdata_t'(shape.threads[t][i].value), t);
       end
     end

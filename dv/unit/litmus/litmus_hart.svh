@@ -43,6 +43,7 @@ class litmus_hart;
   int unsigned  idle_pct;
   int unsigned  retire_stall_pct;
   int unsigned  tlb_miss_pct;
+  bit           in_order;
 
   // ROB
   entry_t       q             [$];
@@ -122,6 +123,18 @@ class litmus_hart;
     idle_pct         = rng.range(0, 30);
     retire_stall_pct = rng.range(0, 30);
     tlb_miss_pct     = rng.chance(25) ? rng.range(1, 10) : 0;
+    in_order         = 1'b0;
+  endfunction
+
+  // Full dispatch groups, issue oldest first with short delays, no stalls
+  function void steady();
+    in_order         = 1'b1;
+    slot_pct         = 100;
+    issue_max        = rng.range(0, 2);
+    data_max         = rng.range(0, 2);
+    idle_pct         = 0;
+    retire_stall_pct = 0;
+    tlb_miss_pct     = 0;
   endfunction
 
   function void load_program(litmus_op_t listing[$], vaddr_t vas[$], longint start);
@@ -493,7 +506,8 @@ class litmus_hart;
     return 0;
   endfunction
 
-  // Any ready operation, in random order, so loads pass older loads and stores
+  // Any ready operation, in random order, so loads pass older loads and
+  // stores, or the oldest one in a steady hart
   function int pick(int kind);
     int candidates[$];
     foreach (q[i]) begin
@@ -508,6 +522,7 @@ class litmus_hart;
       candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
+    if (in_order) return candidates[0];
     return candidates[rng.range(0, candidates.size() - 1)];
   endfunction
 

@@ -160,6 +160,23 @@ class litmus_memory;
     evict_permille = rng.chance(30) ? rng.range(5, 60) : 0;
   endfunction
 
+  // No write stalls, short write and fill latencies and no evictions
+  function void steady();
+    mshr_count     = 4;
+    fill_min       = 2;
+    fill_max       = 6;
+    fill_idle_pct  = 0;
+    wr_max         = rng.range(1, 3);
+    wr_stall_pct   = 0;
+    amo_stall_pct  = 0;
+    evict_permille = 0;
+  endfunction
+
+  function void cache(int h, line_addr_t line, bit held);
+    if (held) present[h][line] = 1'b1;
+    else present[h].delete(line);
+  endfunction
+
   // Fresh lines for an iteration, locations zeroed, lines cached at random
   function void set_lines(line_addr_t l[$], paddr_t locs[$], int unsigned sizes[$]);
     lines = l;

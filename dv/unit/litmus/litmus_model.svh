@@ -50,6 +50,8 @@ class litmus_shape;
     o.reg_idx = -1;
     o.value_reg = -1;
     o.fault   = 1'b0;
+    o.filler  = 1'b0;
+    o.delta   = 0;
     return o;
   endfunction
 
@@ -73,6 +75,18 @@ class litmus_shape;
     o.loc   = loc;
     o.value = value;
     o.fault = fault;
+    threads[thread].push_back(o);
+  endfunction
+
+  // Doubleword store beside a location, which the model leaves out because
+  // no thread reads its bytes
+  function void filler(int thread, int loc, int delta, longint value);
+    litmus_op_t o;
+    o        = blank(LK_STORE);
+    o.loc    = loc;
+    o.value  = value;
+    o.filler = 1'b1;
+    o.delta  = delta;
     threads[thread].push_back(o);
   endfunction
 
@@ -193,6 +207,57 @@ function automatic litmus_shape litmus_build_ordering(string name, string varian
   return s;
 endfunction
 
+// Stores to the first line after the full line in the drain writer. With
+// 40 the held-back entry is written about 23 cycles after the full line,
+// which leaves room for the MP reader's first load to miss and its fenced
+// second load to be sent, about 14 cycles in all.
+localparam int DrainTail = 40;
+
+// Drain writer: a store to the first location, then eight doubleword stores
+// that fill the second location's line, ending with the store to that
+// location. Stores to the first line's second doubleword go between and
+// after them, so that the first line's CSB entry keeps taking stores and is
+// still held back when the full line's entry becomes ready. That doubleword
+// is also a filler of the other hart's full line in 2+2W.
+function automatic void litmus_drain_writer(litmus_shape s, int thread, int first,
+                                            longint first_value, longint second_value);
+  int second;
+  second = 1 - first;
+  s.store(thread, first, first_value);
+  for (int k = 1; k < LINE_BYTES / 8; k++) begin
+    s.filler(thread, second, 8 * k, 64'h100 + 64'(k));
+    s.filler(thread, first, 8, 64'h200 + 64'(k));
+  end
+  s.store(thread, second, second_value);
+  for (int k = 0; k < DrainTail; k++) s.filler(thread, first, 8, 64'h300 + 64'(k));
+endfunction
+
+// Shapes that aim at one relaxed outcome through the timing of the bench
+function automatic litmus_shape litmus_build_timed(string name, string variant);
+  litmus_shape s;
+  s = new(name, variant);
+  case (name)
+    "MP": begin
+      litmus_drain_writer(s, 0, 0, 1, 1);
+      s.load(1, 1);
+      s.fence(1, FenceR, FenceR);
+      s.load(1, 0);
+      s.relaxed_key = "r0=1 r1=0 x=1 y=1";
+    end
+    "2+2W": begin
+      litmus_drain_writer(s, 0, 0, 1, 2);
+      litmus_drain_writer(s, 1, 1, 1, 2);
+      s.relaxed_key = "x=1 y=1";
+    end
+    default: begin
+      // IRIW with plain loads, timed so that each reader's first load misses
+      s = litmus_build_ordering(name, "plain");
+      s.variant = variant;
+    end
+  endcase
+  return s;
+endfunction
+
 // Every shape and variant that has a test
 function automatic void litmus_catalog(output string names[$], output string variants[$]);
   string orderings[5] = '{"MP", "SB", "LB", "IRIW", "2+2W"};
@@ -215,6 +280,12 @@ function automatic void litmus_catalog(output string names[$], output string var
   end
   names.push_back("MP");
   variants.push_back("fault");
+  names.push_back("MP");
+  variants.push_back("drain");
+  names.push_back("2+2W");
+  variants.push_back("drain");
+  names.push_back("IRIW");
+  variants.push_back("miss");
   names.push_back("CORR");
   variants.push_back("plain");
   names.push_back("CORW");
@@ -247,6 +318,7 @@ function automatic litmus_shape litmus_build(string name, string variant);
       name inside {"MP", "SB", "LB", "IRIW", "2+2W"}) begin
     return litmus_build_ordering(name, variant);
   end
+  if (variant inside {"drain", "miss"}) return litmus_build_timed(name, variant);
   s = new(name, variant);
 
   case (name)
@@ -467,7 +539,9 @@ class litmus_model;
       bit between;
       between = 1'b0;
       for (int m = a_po + 1; m < b_po; m++) begin
-        if (writes(s.threads[thread][m]) && s.threads[thread][m].loc == a.loc) between = 1'b1;
+        if (writes(s.threads[thread][m]) && !s.threads[thread][m].filler &&
+            s.threads[thread][m].loc == a.loc)
+          between = 1'b1;
       end
       if (!between) return 1;
     end
@@ -529,7 +603,7 @@ class litmus_model;
         foreach (s.threads[t][i]) begin
           litmus_op_t o;
           o = s.threads[t][i];
-          if (o.kind == LK_FENCE || o.fault) continue;
+          if (o.kind == LK_FENCE || o.fault || o.filler) continue;
           if (o.kind == LK_SC && sc_values[o.reg_idx] != 0) continue;
           add_events(t, i, o);
         end

@@ -39,6 +39,8 @@ package litmus_pkg;
     int           reg_idx;
     int           value_reg;  // SC data is this register plus value, -1 for a constant
     bit           fault;
+    bit           filler;     // store to bytes that no thread reads, left out of the model
+    int           delta;      // bytes from the location, for a filler
   } litmus_op_t;
 
   // Size and place of a location, the same for every access to it
