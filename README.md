@@ -166,6 +166,31 @@ equal the number of SCs that returned success. In `lrsc_store` the other hart
 stores to the reserved doubleword. In `mp_fault` the writer also stores to a
 location z on a page that is read-only for it, and the reader loads z.
 
+Three tests set their timing so that the relaxed outcome is reached. In
+`mp_drain` and `2p2w_drain` each writer stores to its first location, fills
+the line of its second location with eight doubleword stores (the last of
+them to the location itself), and stores to another doubleword of the first
+line between those eight and 40 times after them. The first line's CSB entry
+keeps taking stores, so it is still held back when the full line's entry
+becomes ready, and the RVWMO CSB sends the younger entry first. The stores
+to bytes that no thread reads are left out of the axiomatic model. The
+`mp_drain` reader orders its two loads with FENCE R,R and starts 12 to 28
+cycles after the writer. In `iriw_miss` the loads have no fence, each reader
+holds only the line of its second load, miss data comes 20 to 28 cycles
+after the miss, and the writes are injected 4 to 30 cycles into the
+iteration, so in most iterations the second load hits before the writes and
+the first reads after them. These three tests issue oldest first with full
+dispatch groups and no stalls, and their L1D neither stalls writes nor
+evicts.
+
+The relaxed outcome of LB cannot occur in either build. A store becomes
+visible only when its CSB entry is written to the L1D, which is after the
+store has retired, and the store retires only after the older load. A load
+retires only after its data has returned. Each load therefore has its value
+before the store after it in its hart is visible, and for both loads to
+read 1 each would have to return after the other hart's store became
+visible, which is a cycle.
+
 The allowed outcomes come from an axiomatic model of each build in the same
 testbench. It is checked first against the published tables and against
 outcomes of the coherence and LR/SC shapes worked out by hand. Each SC is
@@ -183,7 +208,7 @@ as reported by `make test` (`litmus/*`).
 |---|---|---|
 | MP | allowed, seen | forbidden, not seen |
 | SB | allowed, seen | allowed, seen |
-| LB | allowed, not seen | forbidden, not seen |
+| LB | allowed, not seen (cannot occur) | forbidden, not seen |
 | IRIW | allowed, not seen | forbidden, not seen |
 | 2+2W | allowed, not seen | forbidden, not seen |
 | MP, bytes | allowed, seen | forbidden, not seen |
@@ -193,6 +218,13 @@ as reported by `make test` (`litmus/*`).
 | SB, bytes | allowed, seen | allowed, seen |
 | SB, words | allowed, seen | allowed, seen |
 | SB, crossing words | allowed, not seen | allowed, not seen |
+| MP, CSB drain (`mp_drain`) | allowed, seen in 73 of 175 | forbidden, not seen |
+| 2+2W, CSB drain (`2p2w_drain`) | allowed, seen in 174 of 175 | forbidden, not seen |
+| IRIW, first loads missing (`iriw_miss`) | allowed, seen in 139 of 175 | forbidden, not seen |
+
+In the RVTSO build of `iriw_miss` the invalidation of a line that a reader
+has already read squashes that load, which then reads the new value (297
+flushes in 175 iterations).
 
 The outcomes of the other shapes are given in the table below, with the
 number of allowed outcomes and how many of them each build showed.
