@@ -127,22 +127,41 @@ run_one() {
     return
   fi
 
-  # The limit is on processor time so that a loaded machine does not end a run.
-  # A run stopped by either limit has not decided the mutant.
+  # The limit is on processor time so that a loaded machine does not end a run
   local status=0
   # shellcheck disable=SC2086
   (ulimit -t 600; timeout 1800 "$copy/build/dv/$build/Vtb" +TEST="$test" +SEED="$seed" $plusargs) \
     > "$copy/run.log" 2>&1 || status=$?
-  if [ $status -eq 124 ] || [ $status -eq 152 ]; then
-    echo "$id: NOT RUN, $test timed out on $build"
-  elif [ $status -eq 0 ] && grep -q "^PASS $test" "$copy/run.log"; then
-    echo "$id: SURVIVED $test on $build ($file:$at)"
-  else
-    echo "$id: killed by $test on $build ($file:$at)"
-  fi
+  echo "$id: $(verdict "$status" "$test" "$build" "$copy/run.log") ($file:$at)"
   rm -rf "$copy/build"
 }
-export -f run_one
+
+# A kill is the test's own failure: its FAIL line, written after a check or
+# the cycle watchdog, or a design assertion, which stops Verilator with exit
+# status 1. A crash, a signal, a time-out or a run with no verdict decides
+# nothing.
+verdict() {
+  local status=$1 test=$2 build=$3 log=$4 assertion
+  assertion=$(sed -nE 's/^\[[^]]*\] %Error: .*: Assertion failed in .*: assertion ([A-Za-z0-9_]+) failed$/\1/p' "$log" | head -n 1)
+  if [ "$status" -eq 0 ] && grep -q "^PASS $test $build\$" "$log"; then
+    echo "SURVIVED $test on $build"
+  elif [ "$status" -eq 0 ] && grep -q "^FAIL $test $build " "$log"; then
+    if grep -qE '^ERROR cycle [0-9]+: (hang: no retirement|program not finished)' "$log"; then
+      echo "killed by $test on $build, watchdog"
+    else
+      echo "killed by $test on $build, check"
+    fi
+  elif [ "$status" -eq 1 ] && [ -n "$assertion" ] && grep -q 'Verilog \$stop' "$log"; then
+    echo "killed by $test on $build, assertion $assertion"
+  elif [ "$status" -eq 124 ] || [ "$status" -eq 152 ]; then
+    echo "NOT RUN, $test timed out on $build"
+  elif [ "$status" -gt 128 ]; then
+    echo "NOT RUN, $test stopped by signal $((status - 128)) on $build"
+  else
+    echo "NOT RUN, $test ended with status $status and no verdict on $build"
+  fi
+}
+export -f run_one verdict
 
 run() {
   local out=$1 models results
