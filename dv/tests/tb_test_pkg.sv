@@ -11,6 +11,7 @@ package tb_test_pkg;
   `include "tb_review_tests.svh"
   `include "tb_disamb_tests.svh"
   `include "tb_csb_tests.svh"
+  `include "tb_model_tests.svh"
   `include "tb_trace_tests.svh"
   `include "tb_squash_tests.svh"
   `include "tb_order_fix_tests.svh"

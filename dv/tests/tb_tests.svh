@@ -52,7 +52,9 @@ class tb_tests extends tb_test_base;
     tb_split_tests     split    = new(this);
     tb_lq_split_tests  lq_split = new(this);
     tb_order_tests     order    = new(this);
-    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, head, split, lq_split, order};
+    tb_model_tests     model    = new(this);
+    tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, head, split, lq_split, order,
+                                    model};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);
