@@ -69,8 +69,11 @@ synth:
 # -----------------------------------------------------------------------------
 
 # State packing is off because it made the runs about six times slower. The
-# liveness property replaces rumur's own deadlock check.
-RUMUR := rumur --pack-state off --deadlock-detection off
+# liveness property replaces rumur's own deadlock check. Three threads keep
+# the verifiers inside the job limit of a shared build host. Each verifier may
+# use five minutes of each thread, counted in processor time so that a loaded
+# host does not end a run.
+RUMUR := rumur --pack-state off --deadlock-detection off --threads 3
 
 model:
 	@command -v rumur >/dev/null || { echo "rumur is not installed (apt-get install rumur)"; exit 1; }
@@ -82,7 +85,7 @@ model:
 	@set -e; for m in msg_rvwmo msg_rvtso pipe; do \
 	  $(RUMUR) -o $(BUILD_DIR)/model/$$m.c $(BUILD_DIR)/model/$$m.m; \
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$m $(BUILD_DIR)/model/$$m.c -lpthread; \
-	  status=0; timeout 300 $(BUILD_DIR)/model/$$m > $(BUILD_DIR)/model/$$m.log 2>&1 || status=$$?; \
+	  status=0; (ulimit -t 900; timeout 900 $(BUILD_DIR)/model/$$m) > $(BUILD_DIR)/model/$$m.log 2>&1 || status=$$?; \
 	  echo "$$m: $$(grep -h 'states, .* rules fired in' $(BUILD_DIR)/model/$$m.log | tail -n 1)"; \
 	  [ $$status -eq 0 ] && grep -q 'No error found' $(BUILD_DIR)/model/$$m.log; \
 	done

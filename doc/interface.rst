@@ -380,7 +380,9 @@ In both builds the L1D must also meet the two rules below.
 * The done responses of the writes to one line are sent in the order in which
   the writes were accepted. The CSB checks this with an assertion.
 * The done response of a write is sent at least one cycle before any later
-  invalidation or eviction of its line is shown to the LSU.
+  invalidation or eviction of its line is shown to the LSU. The rule counts
+  from the cycle in which the write is performed, so a line whose write is
+  accepted but not yet performed can be invalidated or evicted first.
 
 The RVWMO build also works with an L1D that meets the RVTSO contract, at a
 lower write rate when writes miss.

@@ -16,9 +16,9 @@ event. Both are checked with rumur, and ``make model`` runs them outside CI.
 1.1 Structure
 ~~~~~~~~~~~~~
 
-Each hart has an LSU with its ROB head, its store queue, a two-entry committed
+Each hart has an LSU with its ROB head, its store queue, a four-entry committed
 store buffer and a reservation, and a private L1D that holds a copy of either
-line. Memory is one word per line, and every store writes a value that names
+line and a queue of accepted writes. Memory is one word per line, and every store writes a value that names
 the store, so each load result says which write it read. The build is chosen
 by the constant ``BUILD_TSO``. The model sends the messages in the table below.
 A message that its receiver does not expect stops the run with an assertion.
@@ -35,9 +35,12 @@ A message that its receiver does not expect stops the run with an assertion.
    * - Miss, miss data
      - L1D, LSU
      - The index owes a response (one outstanding request per ID)
-   * - CSB write, done
-     - LSU, L1D, LSU
-     - The entry has a write outstanding
+   * - CSB write
+     - LSU, L1D
+     - No write with the entry's ID is outstanding, and no older store of the line (RVWMO) or of any line (RVTSO) is still unsent
+   * - Done
+     - L1D, LSU
+     - The entry is sent, and no older entry of its line is valid
    * - LR or SC request, response
      - LSU, L1D, LSU
      - The operation is at the ROB head and was sent
@@ -45,11 +48,28 @@ A message that its receiver does not expect stops the run with an assertion.
      - L1D, LSU
      - Always
 
-An L1D write is performed when the L1D accepts it. The other hart loses its
-copy in the same step and its LSU sees the invalidation then. Miss data is
-read from memory in one step and delivered in a later one, so invalidations
-can fall between the two. A line with a CSB write whose done response has not
-been delivered is neither invalidated nor evicted.
+The CSB follows the merge and send rules of the two builds. A store merges
+into the unsent entry of its line in RVWMO and into the youngest entry, if it
+is unsent and of its line, in RVTSO, and otherwise allocates an entry. A new
+entry is held back until a release rule makes it ready. That rule can fire in
+any state, and it stands for the idle, age, full-mask, load-wait and drain
+conditions of the hold-back, whose counters would multiply the states. The
+conditions that follow from the queue alone are exact: an allocation makes
+every older entry ready in RVTSO, and every entry once fewer than two are
+free. The send candidate is the oldest ready entry in RVWMO, passing older
+entries that are held back, and the oldest unsent entry once it is ready in
+RVTSO. Selection and acceptance by the L1D are one step.
+
+The L1D keeps its accepted writes in acceptance order. It performs a write in
+any later step, writes of one line in acceptance order and, in RVTSO, all
+writes in acceptance order, and it returns the done response of a performed
+write when no older write of its line is left. The other hart loses its copy
+when a write is performed and its LSU sees the invalidation then. Miss data
+is read from memory in one step and delivered in a later one, so
+invalidations can fall between the two. A line with a performed write whose
+done response has not been delivered is neither invalidated nor evicted, and
+the other hart cannot perform a write to it. A line whose write is accepted
+but not yet performed can be invalidated or evicted.
 
 1.2 Programs
 ~~~~~~~~~~~~
@@ -112,6 +132,14 @@ Each hart runs one to three operations on the addresses x and y.
      - st x, ld y, ld x
      - st x, fence w,w, st y
      - RVTSO: y new, own x after the other x
+   * - ``T_DRAIN``
+     - st x, st y, st x
+     - ld y, ld x
+     - RVTSO: y new, x old
+   * - ``T_DRAIN_WW``
+     - st x, st y, st x
+     - st x, st y
+     - RVTSO: hart 0 y last, hart 1 x last
 
 1.3 Properties
 ~~~~~~~~~~~~~~
@@ -141,6 +169,16 @@ the RVWMO memory consistency model and on the Ztso extension.
      - End of run
    * - RVTSO stores performed in program order, RVWMO stores in order per address and across FENCE w,w
      - Assertion at each write
+   * - CSB writes of one line sent in program order of their stores, and all of them in RVTSO
+     - Assertion at each write
+   * - Done responses of one line delivered in allocation order of their entries
+     - Assertion at each done
+   * - No L1D write with an outstanding ID or no store, and no atomic request while writes are outstanding
+     - Assertion at each request
+   * - Every committed store held by exactly one CSB entry, and every sent entry by exactly one L1D write
+     - Invariant
+   * - No store written twice or freed unwritten, and every store written by the end
+     - Assertion, end of run
    * - Every operation retires and the CSB drains, from every state
      - Liveness
 
@@ -346,7 +384,36 @@ A store from the SQ never merges into a CSB entry that is loaded into the
 write stage in the same cycle. It allocates a new entry instead. The entry is
 still open at the start of that cycle, so a merge would be lost from the write.
 
-3.10 Rules confirmed
+3.10 CSB drain
+~~~~~~~~~~~~~~
+
+The drain rules of both builds, with the hold-back, the out-of-order send of
+RVWMO and an L1D that holds writes, found no failing case (``T_DRAIN`` and
+``T_DRAIN_WW``). The top-level test ``model_drain_pass`` runs ``T_DRAIN`` on
+one hart, with the write of x missing in the L1D, and checks the loads and
+memory against the reference model and the order of the first writes of the
+two lines against the build. Two points that the architecture left open were
+decided.
+
+An invalidation or eviction of a line whose write the L1D has accepted but
+not yet performed can be shown before that write's done response. The rule
+that a done response comes first counts from the cycle in which the write is
+performed. The model passes with this reading, which the *Interface
+Specification*, section "L1D writes", now states.
+
+In RVTSO only the youngest entry can be held back, because an allocation
+makes every older entry ready. The oldest ready entry is then the oldest
+unsent entry, and the model cannot tell the send rules of the two builds
+apart in RVTSO. An RVTSO copy that passes held-back entries still passes
+``T_DRAIN``, and it fails on both drain programs once the readiness on a
+younger allocation is also removed.
+
+Edited copies of the model fail as expected when a store can merge into a
+sent entry (a store is freed unwritten), when the L1D performs or answers the
+writes of one line out of acceptance order (store order and done order
+assertions), and when the RVTSO L1D performs writes out of acceptance order.
+
+3.11 Rules confirmed
 ~~~~~~~~~~~~~~~~~~~~
 
 The models also fail, as expected, when any of the following rules of the
@@ -377,12 +444,13 @@ liveness check asks only that some path completes.
 4. Results
 ----------
 
-The results in the table below were measured with ``make model`` on an
+The results in the table below were measured with ``make model`` on a shared
 eight-thread host, with rumur 2025.02.02 and its verifiers generated with
-``--pack-state off`` and ``--deadlock-detection off`` (the liveness property
-replaces the deadlock check). The message model counts all programs of one
-build, and the times are the verifiers' own. The whole target took 1 min 46 s,
-most of it compiling the generated C.
+``--pack-state off``, ``--deadlock-detection off`` (the liveness property
+replaces the deadlock check) and ``--threads 3``. The message model counts
+all programs of one build, and the times are the verifiers' own. The whole
+target took 3 min 13 s, most of it compiling the generated C. On the same
+host under a heavier load the three verifiers took 58 s, 22 s and 242 s.
 
 .. list-table:: Model results
    :header-rows: 1
@@ -395,21 +463,21 @@ most of it compiling the generated C.
      - Result
    * - Message
      - RVWMO
-     - 63,231
-     - 229,801
-     - 2 s
+     - 182,369
+     - 673,696
+     - 12 s
      - Pass
    * - Message
      - RVTSO
-     - 41,034
-     - 165,141
-     - 1 s
+     - 83,758
+     - 337,338
+     - 6 s
      - Pass
    * - Pipeline
      - RVTSO
      - 115,830
      - 535,458
-     - 46 s
+     - 59 s
      - Pass
 
 5. What the models leave out
@@ -417,7 +485,11 @@ most of it compiling the generated C.
 
 The message model leaves out the pipelines, address speculation, store-set
 prediction, AMOs, split accesses, MSHR limits and the L1D write channel's
-back-pressure. Store data is always present, and a load with an older SC to
+back-pressure. The CSB has no byte masks, because a line is one word, and no
+reuse delay. Its hold-back has no counters, so the bound on the time to
+acceptance is not checked, and the write and spill registers are folded into
+the acceptance, so the L1D going offline is not modelled. With at most three
+stores a hart, at most three of the four CSB entries are in use at once. Store data is always present, and a load with an older SC to
 its address waits. LR and SC carry no ``.aq`` or ``.rl`` bits, and RVTSO
 treats them as both. IRIW needs four harts and is not run.
 

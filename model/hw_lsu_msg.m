@@ -16,7 +16,7 @@ const
   NHART             : 2;
   NADDR             : 2;
   NOPS              : 3;
-  NCSB              : 2;
+  NCSB              : 4;
   NTIME             : 7;
 
 type
@@ -32,7 +32,8 @@ type
 
   kind_t  : enum { K_NONE, K_LOAD, K_STORE, K_FENCE, K_LR, K_SC };
   test_t  : enum { T_MP, T_MP_3, T_MP_FENCE, T_SB, T_SB_FENCE, T_LB, T_CORR,
-                   T_LR_LOAD, T_LR_SC, T_LR_SC_2, T_2_2W, T_STALE_FWD };
+                   T_LR_LOAD, T_LR_SC, T_LR_SC_2, T_2_2W, T_STALE_FWD,
+                   T_DRAIN, T_DRAIN_WW };
   state_t : enum { O_IDLE, O_PIPE, O_MISS, O_DONE, O_SENT, O_COMMIT, O_CSB,
                    O_GONE, O_RETIRED };
 
@@ -65,10 +66,21 @@ type
 
   csb_entry_t : record
     valid   : boolean;
-    open    : boolean;
+    sent    : boolean;
+    ready   : boolean;
     addr    : addr_t;
     val     : value_t;
     rank    : rank_t;
+    members : array [slot_t] of boolean;
+  end;
+
+  -- accepted L1D write, kept in acceptance order
+  l1d_wr_t : record
+    valid   : boolean;
+    id      : csb_t;
+    addr    : addr_t;
+    val     : value_t;
+    perf    : boolean;
     members : array [slot_t] of boolean;
   end;
 
@@ -91,7 +103,7 @@ var
   owed     : array [hart_t] of array [slot_t] of boolean;
   fill     : array [hart_t] of array [slot_t] of fill_t;
   csb      : array [hart_t] of array [csb_t] of csb_entry_t;
-  done     : array [hart_t] of array [csb_t] of boolean;
+  wr       : array [hart_t] of array [csb_t] of l1d_wr_t;
   atom_rsp : array [hart_t] of atom_rsp_t;
   resv     : array [hart_t] of resv_t;
   copy     : array [hart_t] of array [addr_t] of boolean;
@@ -176,6 +188,14 @@ begin
     SetOp(0, 2, K_LOAD, 0);
     SetOp(1, 0, K_STORE, 0); SetFence(1, 1, false, true, false, true);
     SetOp(1, 2, K_STORE, 1);
+  case T_DRAIN:
+    SetOp(0, 0, K_STORE, 0); SetOp(0, 1, K_STORE, 1);
+    SetOp(0, 2, K_STORE, 0);
+    SetOp(1, 0, K_LOAD, 1);  SetOp(1, 1, K_LOAD, 0);
+  case T_DRAIN_WW:
+    SetOp(0, 0, K_STORE, 0); SetOp(0, 1, K_STORE, 1);
+    SetOp(0, 2, K_STORE, 0);
+    SetOp(1, 0, K_STORE, 0); SetOp(1, 1, K_STORE, 1);
   end;
 end;
 
@@ -257,8 +277,27 @@ end;
 -- A performed write holds its line until the done response is delivered.
 function DonePending(h: hart_t; a: addr_t): boolean;
 begin
-  for e: csb_t do
-    if csb[h][e].valid & !csb[h][e].open & csb[h][e].addr = a then
+  for k: csb_t do
+    if wr[h][k].valid & wr[h][k].perf & wr[h][k].addr = a then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function WritesOutstanding(h: hart_t): boolean;
+begin
+  return wr[h][0].valid;
+end;
+
+-- store t already in a write that the L1D has accepted
+function StoreAccepted(h: hart_t; t: slot_t): boolean;
+begin
+  if op[h][t].st = O_GONE then
+    return true;
+  end;
+  for k: csb_t do
+    if wr[h][k].valid & wr[h][k].members[t] then
       return true;
     end;
   end;
@@ -452,6 +491,155 @@ begin
 end;
 
 -- ===========================================================================
+-- CSB drain and L1D writes
+-- ===========================================================================
+
+procedure FreeEntry(h: hart_t; e: csb_t);
+begin
+  csb[h][e].valid := false;
+  csb[h][e].sent := false;
+  csb[h][e].ready := false;
+  undefine csb[h][e].addr;
+  undefine csb[h][e].val;
+  undefine csb[h][e].rank;
+  for s: slot_t do
+    csb[h][e].members[s] := false;
+  end;
+end;
+
+procedure ClearWrite(h: hart_t; k: csb_t);
+begin
+  wr[h][k].valid := false;
+  undefine wr[h][k].id;
+  undefine wr[h][k].addr;
+  undefine wr[h][k].val;
+  wr[h][k].perf := false;
+  for s: slot_t do
+    wr[h][k].members[s] := false;
+  end;
+end;
+
+-- Entries are ranked by age, the oldest at 0
+function OlderUnsent(h: hart_t; e: csb_t; ready_only: boolean): boolean;
+begin
+  for f: csb_t do
+    if csb[h][f].valid & !csb[h][f].sent & csb[h][f].rank < csb[h][e].rank &
+       (csb[h][f].ready | !ready_only) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- RVWMO passes older entries that are still held back, RVTSO waits for them
+function SendCandidate(h: hart_t; e: csb_t): boolean;
+begin
+  if !csb[h][e].valid then
+    return false;
+  end;
+  return !csb[h][e].sent & csb[h][e].ready & !OlderUnsent(h, e, !BUILD_TSO);
+end;
+
+-- The L1D checks the write and queues it behind the writes it holds
+procedure L1dAccept(h: hart_t; e: csb_t);
+var slot: rank_t; any: boolean;
+begin
+  any := false;
+  for s: slot_t do
+    if csb[h][e].members[s] then
+      any := true;
+      for t: slot_t do
+        if t < s & prog[h][t].kind = K_STORE & !csb[h][e].members[t] &
+           !StoreAccepted(h, t) then
+          assert prog[h][t].addr != prog[h][s].addr
+                 "write of a line sent ahead of an older store to that line";
+          assert !BUILD_TSO "RVTSO write sent ahead of an older store";
+        end;
+      end;
+    end;
+  end;
+  assert any "L1D write with an empty mask";
+
+  slot := NCSB;
+  for k: csb_t do
+    if wr[h][k].valid then
+      assert wr[h][k].id != e "L1D write with an ID that is still outstanding";
+    elsif slot = NCSB then
+      slot := k;
+    end;
+  end;
+  assert slot != NCSB "L1D write with no room in the L1D";
+  wr[h][slot].valid := true;
+  wr[h][slot].id := e;
+  wr[h][slot].addr := csb[h][e].addr;
+  wr[h][slot].val := csb[h][e].val;
+  wr[h][slot].perf := false;
+  for s: slot_t do
+    wr[h][slot].members[s] := csb[h][e].members[s];
+  end;
+end;
+
+-- Same-line writes are performed in acceptance order, and all of them in RVTSO
+function CanPerform(h: hart_t; k: csb_t): boolean;
+begin
+  if !wr[h][k].valid then
+    return false;
+  end;
+  if wr[h][k].perf | WriteBlocked(h, wr[h][k].addr) then
+    return false;
+  end;
+  for j: csb_t do
+    if j < k & !wr[h][j].perf & (BUILD_TSO | wr[h][j].addr = wr[h][k].addr) then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+-- Done responses of one line leave in acceptance order
+function CanAnswer(h: hart_t; k: csb_t): boolean;
+begin
+  if !wr[h][k].valid then
+    return false;
+  end;
+  if !wr[h][k].perf then
+    return false;
+  end;
+  for j: csb_t do
+    if j < k & wr[h][j].addr = wr[h][k].addr then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+function HoldingEntries(h: hart_t; s: slot_t): rank_t;
+var n: rank_t;
+begin
+  n := 0;
+  for e: csb_t do
+    if csb[h][e].valid & csb[h][e].members[s] then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function WritesOfEntry(h: hart_t; e: csb_t): rank_t;
+var n: rank_t;
+begin
+  n := 0;
+  for k: csb_t do
+    if wr[h][k].valid then
+      if wr[h][k].id = e then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
+-- ===========================================================================
 -- Final checks
 -- ===========================================================================
 
@@ -626,6 +814,10 @@ begin
   case T_STALE_FWD:
     return !(BUILD_TSO & V(0, 1) != 0 & V(0, 2) = StoreId(0, 0) &
              op[0][0].wt < op[1][0].wt);
+  case T_DRAIN:
+    return !(BUILD_TSO & V(1, 0) != 0 & V(1, 1) = 0);
+  case T_DRAIN_WW:
+    return !(BUILD_TSO & mem[1] = StoreId(0, 1) & mem[0] = StoreId(1, 0));
   else
     return true;
   end;
@@ -651,15 +843,8 @@ ruleset t: test_t do
         fill[h][s].live := false;
       end;
       for e: csb_t do
-        csb[h][e].valid := false;
-        csb[h][e].open := false;
-        undefine csb[h][e].addr;
-        undefine csb[h][e].val;
-        undefine csb[h][e].rank;
-        for s: slot_t do
-          csb[h][e].members[s] := false;
-        end;
-        done[h][e] := false;
+        FreeEntry(h, e);
+        ClearWrite(h, e);
       end;
       atom_rsp[h].valid := false;
       undefine atom_rsp[h].val;
@@ -791,6 +976,7 @@ ruleset h: hart_t; s: slot_t do
   ==>
   var a: addr_t;
   begin
+    assert !WritesOutstanding(h) "L1D atomic request with writes outstanding";
     a := prog[h][s].addr;
     atom_rsp[h].valid := true;
     atom_rsp[h].val := mem[a];
@@ -812,6 +998,7 @@ ruleset h: hart_t; s: slot_t do
   ==>
   var a: addr_t; hit: boolean;
   begin
+    assert !WritesOutstanding(h) "L1D atomic request with writes outstanding";
     a := prog[h][s].addr;
     hit := resv[h].valid;
     if hit then
@@ -871,7 +1058,7 @@ ruleset h: hart_t do
   rule "csb insert"
     CommittedInSq(h)
   ==>
-  var s: slot_t; a: addr_t; target: rank_t; n: rank_t;
+  var s: slot_t; a: addr_t; target: rank_t; n: rank_t; free: rank_t;
   begin
     s := 0;
     for t: slot_t do
@@ -882,26 +1069,39 @@ ruleset h: hart_t do
     a := prog[h][s].addr;
     n := CsbCount(h);
 
+    -- merge
     target := NCSB;
     for e: csb_t do
-      if csb[h][e].valid & csb[h][e].open & csb[h][e].addr = a then
-        if !BUILD_TSO | csb[h][e].rank = n - 1 then
+      if csb[h][e].valid & !csb[h][e].sent & csb[h][e].addr = a then
+        if BUILD_TSO then
+          if csb[h][e].rank = n - 1 then
+            target := e;
+          end;
+        else
+          assert target = NCSB "two unsent entries of one line";
           target := e;
         end;
       end;
     end;
-    if target = NCSB then
+
+    -- allocate
+    if target = NCSB & n < NCSB then
       for e: csb_t do
         if target = NCSB & !csb[h][e].valid then
           target := e;
         end;
       end;
-      if target != NCSB then
-        csb[h][target].valid := true;
-        csb[h][target].open := true;
-        csb[h][target].addr := a;
-        csb[h][target].rank := n;
+      free := NCSB - n - 1;
+      for e: csb_t do
+        if csb[h][e].valid & (BUILD_TSO | free < 2) then
+          csb[h][e].ready := true;
+        end;
       end;
+      csb[h][target].valid := true;
+      csb[h][target].sent := false;
+      csb[h][target].ready := free < 2;
+      csb[h][target].addr := a;
+      csb[h][target].rank := n;
     end;
 
     if target != NCSB then
@@ -915,49 +1115,77 @@ end;
 
 ruleset h: hart_t; e: csb_t do
 
-  rule "csb write"
-    csb[h][e].valid & csb[h][e].open & !WriteBlocked(h, csb[h][e].addr) &
-    (!BUILD_TSO | csb[h][e].rank = 0 |
-     forall f: csb_t do !(csb[h][f].valid & csb[h][f].open &
-                          csb[h][f].rank < csb[h][e].rank) end)
+  -- Any hold-back condition of the entry ends
+  rule "csb release"
+    csb[h][e].valid & !csb[h][e].sent & !csb[h][e].ready
+  ==>
+  begin
+    csb[h][e].ready := true;
+  end;
+
+  -- Selection and acceptance by the L1D in one step
+  rule "csb send"
+    SendCandidate(h, e)
+  ==>
+  begin
+    L1dAccept(h, e);
+    csb[h][e].sent := true;
+  end;
+
+end;
+
+ruleset h: hart_t; k: csb_t do
+
+  rule "l1d perform"
+    CanPerform(h, k)
   ==>
   begin
     for s: slot_t do
-      if csb[h][e].members[s] then
+      if wr[h][k].members[s] then
+        assert isundefined(op[h][s].wt) "store written twice";
         op[h][s].wt := now + 1;
       end;
     end;
     for s: slot_t do
-      if csb[h][e].members[s] then
+      if wr[h][k].members[s] then
         CheckStoreOrder(h, s);
       end;
     end;
-    Perform(h, csb[h][e].addr, csb[h][e].val);
-    csb[h][e].open := false;
-    done[h][e] := true;
+    Perform(h, wr[h][k].addr, wr[h][k].val);
+    wr[h][k].perf := true;
   end;
 
-  rule "write done"
-    done[h][e]
+  rule "l1d done"
+    CanAnswer(h, k)
   ==>
+  var e: csb_t;
   begin
-    assert csb[h][e].valid & !csb[h][e].open "done response for an entry with no write";
+    e := wr[h][k].id;
+    assert csb[h][e].valid & csb[h][e].sent "done response for an entry with no write";
+    for f: csb_t do
+      if csb[h][f].valid & csb[h][f].rank < csb[h][e].rank then
+        assert csb[h][f].addr != csb[h][e].addr "done responses of one line out of order";
+      end;
+    end;
     for s: slot_t do
       if csb[h][e].members[s] then
+        assert !isundefined(op[h][s].wt) "store freed without being written";
         op[h][s].st := O_GONE;
       end;
-      csb[h][e].members[s] := false;
     end;
     for f: csb_t do
       if csb[h][f].valid & csb[h][f].rank > csb[h][e].rank then
         csb[h][f].rank := csb[h][f].rank - 1;
       end;
     end;
-    csb[h][e].valid := false;
-    undefine csb[h][e].addr;
-    undefine csb[h][e].val;
-    undefine csb[h][e].rank;
-    done[h][e] := false;
+    FreeEntry(h, e);
+
+    for j: csb_t do
+      if j >= k & j < NCSB - 1 then
+        wr[h][j] := wr[h][j + 1];
+      end;
+    end;
+    ClearWrite(h, NCSB - 1);
   end;
 
 end;
@@ -996,6 +1224,21 @@ invariant "own store not seen by a later load"
 
 invariant "SC succeeded across another write"
   AllDone() -> forall h: hart_t do AtomicOk(h) end;
+
+invariant "committed store lost or held twice by the CSB"
+  forall h: hart_t do forall s: slot_t do
+    HoldingEntries(h, s) = (op[h][s].st = O_CSB ? 1 : 0)
+  end end;
+
+invariant "L1D write and sent CSB entry do not pair up"
+  forall h: hart_t do forall e: csb_t do
+    WritesOfEntry(h, e) = ((csb[h][e].valid & csb[h][e].sent) ? 1 : 0)
+  end end;
+
+invariant "committed store never written"
+  AllDone() -> forall h: hart_t do forall s: slot_t do
+    prog[h][s].kind = K_STORE -> !isundefined(op[h][s].wt)
+  end end;
 
 liveness "every operation retires and the CSB drains"
   AllDone();
