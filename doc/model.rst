@@ -489,7 +489,11 @@ back-pressure. The CSB has no byte masks, because a line is one word, and no
 reuse delay. Its hold-back has no counters, so the bound on the time to
 acceptance is not checked, and the write and spill registers are folded into
 the acceptance, so the L1D going offline is not modelled. With at most three
-stores a hart, at most three of the four CSB entries are in use at once. Store data is always present, and a load with an older SC to
+stores a hart, at most three of the four CSB entries are in use at once.
+Hart 1 runs two operations in the drain programs. A third load (ld x, ld y,
+ld x against the stores of ``T_DRAIN``) took the RVWMO run past five minutes
+on a loaded host, so two reads of x across both entries of x are not
+checked. Store data is always present, and a load with an older SC to
 its address waits. LR and SC carry no ``.aq`` or ``.rl`` bits, and RVTSO
 treats them as both. IRIW needs four harts and is not run.
 
