@@ -629,6 +629,20 @@ module hw_lsu_csb
     end
   end
 
+  // A write passes no unaccepted older entry of its line, and is sent once
+  logic line_pass;
+
+  always_comb begin
+    line_pass = 1'b0;
+    for (int j = 0; j < CSB_DEPTH; j++) begin
+      line_pass |= valid_q[j] && !accepted_q[j] && older[wr_q.id][j]
+                && (csb_idx_t'(j) != wr_q.id) && (entry_line[j] == entry_line[wr_q.id]);
+    end
+  end
+
+  `HW_ASSERT(a_write_line_order, wr_fire |-> !line_pass)
+  `HW_ASSERT(a_write_once, wr_fire |-> (valid_q[wr_q.id] && !accepted_q[wr_q.id]))
+
   `HW_ASSERT_NEVER(a_done_unsent,
                    online_q && l1d_done_valid_i
                    && !(valid_q[l1d_done_id_i] && accepted_q[l1d_done_id_i]))

@@ -708,6 +708,7 @@ module hw_lsu_lq
   `HW_ASSERT_NEVER(a_retire_overflow, lq_age_t'(retire_cnt_i) > count)
   `HW_ASSERT_NEVER(a_retire_killed, |(retire & kill))
   `HW_ASSERT_NEVER(a_live_outside, |(valid_q & ~window))
+  `HW_ASSERT(a_live_window, !walkback_q |-> (valid_q == window))
   `HW_ASSERT_NEVER(a_fill_not_owed, fill_use && !owed_q[fill_idx])
   `HW_ASSERT_NEVER(a_late_collision, late_req_i.valid && fill_take)
   `HW_ASSERT_ONEHOT0(a_fill_wb_onehot, fill_wb)

@@ -392,6 +392,42 @@ module hw_lsu_fwd_pipe
   assign l2_matches_l1 = (l2_i.mask == mask_q)
                          && (l2_i.offset[PAGE_OFS_W-1:DWORD_OFS_W] == dw_idx_q);
 
+  // Stores older than the load whose address is known at L1 and overlaps it,
+  // recomputed from the view apart from the search
+  entry_vec_t known_l1;
+  entry_vec_t known_l2_q;
+  entry_vec_t known_l3_q;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      known_l1[i] = req_i.valid && sq_view_i[i].valid && sq_view_i[i].addr_valid
+                    && !sq_view_i[i].split && (sq_view_i[i].dw_idx == req_i.dw_idx)
+                    && |(sq_view_i[i].mask & req_i.mask)
+                    && (sq_age('{wrap: (SQ_IDX_W'(i) < sq_head_i.idx) ? !sq_head_i.wrap
+                                                                       : sq_head_i.wrap,
+                                 idx: SQ_IDX_W'(i)}, sq_head_i)
+                        < sq_age(req_i.sq_tail, sq_head_i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_l2_q <= '0;
+      known_l3_q <= '0;
+    end else begin
+      known_l2_q <= known_l1;
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        known_l3_q[i] <= l2_search && known_l2_q[i] && (sq_view_i[i].ppn == l2_i.ppn);
+      end
+    end
+  end
+
+  `HW_ASSERT(a_fwd_from_older,
+             ((result_o.kind == FWD_DATA) && result_o.from_sq)
+             |-> (sel_older && (result_o.data == sq_view_i[result_o.sq_ptr.idx].data)))
+  `HW_ASSERT(a_known_store_seen,
+             (known_l3_q != '0)
+             |-> ((result_o.kind != FWD_NONE) && !((result_o.kind == FWD_DATA) && !result_o.from_sq)))
   `HW_ASSERT_NEVER(a_hit_not_older, l2_valid_q && |((hit_low_q | hit_high_q) & ~older_q))
   `HW_ASSERT(a_sel_is_older, sq_hit_q |-> sel_older)
   `HW_ASSERT(a_l2_matches_l1, l2_search |-> l2_matches_l1)

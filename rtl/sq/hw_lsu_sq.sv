@@ -552,6 +552,17 @@ module hw_lsu_sq
   `HW_ASSERT_NEVER(a_commit_beyond_tail, committed_cnt > sq_age(tail_q, head_q))
   `HW_ASSERT_NEVER(a_head_done_unseen, head_done_i && !head_view_o.valid)
   `HW_ASSERT_NEVER(a_split_done_unseen, split_done_i && !(head_view_o.valid && head_view_o.split))
+  // Outside a walk-back the live entries run exactly from the head to the tail
+  logic [SQ_DEPTH-1:0] live_window;
+
+  always_comb begin
+    for (int i = 0; i < SQ_DEPTH; i++) begin
+      live_window[i] = sq_age('{wrap: from_head[i] ? head_q.wrap : !head_q.wrap,
+                                idx: SQ_IDX_W'(i)}, head_q) < sq_age(tail_q, head_q);
+    end
+  end
+
+  `HW_ASSERT(a_live_window, !walk_q |-> (valid_vec == live_window))
   `HW_ASSERT_ONEHOT0(a_walk_single_edge, walk_edge)
   `HW_ASSERT_KNOWN(a_tail_known, tail_q)
 
