@@ -8,7 +8,7 @@ FILELIST  := rtl/hw_lsu.f
 export TMPDIR ?= /tmp
 
 
-.PHONY: all lint test build elab mutants model synth clean
+.PHONY: all lint test build elab formal mutants model synth clean
 
 all: lint test elab
 
@@ -45,6 +45,13 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@scripts/elab.sh $* $(BUILD_DIR)/elab
+
+# -----------------------------------------------------------------------------
+# Formal proofs at small queue sizes (SymbiYosys)
+# -----------------------------------------------------------------------------
+
+formal:
+	@scripts/formal.sh $(BUILD_DIR)/formal
 
 # -----------------------------------------------------------------------------
 # Mutants

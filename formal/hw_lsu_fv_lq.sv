@@ -1,0 +1,307 @@
+// =============================================================================
+// hw_lsu_fv_lq.sv : LQ entry accounting proof harness
+// =============================================================================
+
+module hw_lsu_fv_lq
+  import hw_lsu_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic        [DISP_WIDTH-1:0]  alloc_req_i,
+    input disp_slot_t  [DISP_WIDTH-1:0]  slot_i,
+    input ssp_d1_t     [DISP_WIDTH-1:0]  ssp_d1_i,
+    input logic        [2:0]             retire_cnt_i,
+    input logic                          flush_valid_i,
+    input logic        [LQ_IDX_W:0]      flush_pos_i,
+    input lq_replay_t                    half_req_i,
+    input lq_ptr_t     [LD_PIPES-1:0]    rd_ptr_i,
+    input ld_l2_t      [LD_PIPES-1:0]    l2_i,
+    input logic        [LD_PIPES-1:0]    l2_half_i,
+    input logic        [LD_PIPES-1:0]    l2_wait_i,
+    input ld_park_t    [LD_PIPES-1:0]    l3_park_i,
+    input fwd_result_t [LD_PIPES-1:0]    l3_fwd_i,
+    input ld_l4_t      [LD_PIPES-1:0]    l4_i,
+    input sq_ptr_t                       sq_head_i,
+    input sq_view_t    [SQ_DEPTH-1:0]    sq_view_i,
+    input logic        [CSB_DEPTH-1:0]   csb_valid_i,
+    input logic                          st_addr_pulse_i,
+    input logic                          dtlb_refill_i,
+    input logic                          mshr_free_i,
+    input logic                          l1d_online_i,
+    input st_search_t  [ST_PIPES-1:0]    st_search_i,
+    input logic                          inv_valid_i,
+    input line_addr_t                    inv_line_i,
+    input logic                          fill_valid_i,
+    input l1d_fill_t                     fill_i,
+    input late_req_t                     late_req_i,
+    input logic                          head_done_i
+);
+
+  typedef logic [LQ_DEPTH-1:0] entry_vec_t;
+
+  // ===========================================================================
+  // Unit under proof
+  // ===========================================================================
+
+  disp_alloc_t [DISP_WIDTH-1:0] alloc;
+  lq_ptr_t                      tail;
+  lq_ptr_t                      head;
+  lq_cnt_t                      free;
+  lq_cnt_t                      count;
+  rob_id_t                      rob_head;
+  rob_id_t                      flush_rob_id;
+  lq_replay_t  [LD_PIPES-1:0]   replay;
+  logic        [LD_PIPES-1:0]   issue_ready;
+  lq_rd_t      [LD_PIPES-1:0]   rd;
+  entry_vec_t                   owed;
+  lq_barrier_t                  barrier;
+  logic        [CSB_DEPTH-1:0]  csb_wait;
+  logic                         fill_ready;
+  logic                         late_gnt;
+  logic                         late_wb_valid;
+  wb_t                          late_wb;
+  lq_squash_t                   squash;
+  lq_head_t                     head_view;
+
+  hw_lsu_lq u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (alloc),
+      .ssp_d1_i       (ssp_d1_i),
+      .tail_o         (tail),
+      .head_o         (head),
+      .free_o         (free),
+      .count_o        (count),
+      .rob_head_id_i  (rob_head),
+      .retire_cnt_i   (retire_cnt_i),
+      .flush_valid_i  (flush_valid_i),
+      .flush_rob_id_i (flush_rob_id),
+      .replay_o       (replay),
+      .half_req_i     (half_req_i),
+      .issue_ready_o  (issue_ready),
+      .rd_ptr_i       (rd_ptr_i),
+      .rd_o           (rd),
+      .owed_o         (owed),
+      .barrier_o      (barrier),
+      .l2_i           (l2_i),
+      .l2_half_i      (l2_half_i),
+      .l2_wait_i      (l2_wait_i),
+      .l3_park_i      (l3_park_i),
+      .l3_fwd_i       (l3_fwd_i),
+      .l4_i           (l4_i),
+      .sq_head_i      (sq_head_i),
+      .sq_view_i      (sq_view_i),
+      .csb_valid_i    (csb_valid_i),
+      .csb_wait_o     (csb_wait),
+      .st_addr_pulse_i(st_addr_pulse_i),
+      .dtlb_refill_i  (dtlb_refill_i),
+      .mshr_free_i    (mshr_free_i),
+      .l1d_online_i   (l1d_online_i),
+      .st_search_i    (st_search_i),
+      .inv_valid_i    (inv_valid_i),
+      .inv_line_i     (inv_line_i),
+      .fill_valid_i   (fill_valid_i),
+      .fill_i         (fill_i),
+      .fill_ready_o   (fill_ready),
+      .late_req_i     (late_req_i),
+      .late_gnt_o     (late_gnt),
+      .late_wb_valid_o(late_wb_valid),
+      .late_wb_o      (late_wb),
+      .squash_o       (squash),
+      .head_view_o    (head_view),
+      .head_done_i    (head_done_i)
+  );
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // ===========================================================================
+  // Reference queue
+  // ===========================================================================
+
+  lq_ptr_t                   ref_head_q;
+  lq_ptr_t                   ref_tail_q;
+  entry_vec_t                ref_valid_q;
+  rob_id_t                   rob_base_q;
+  logic                      flush_q;
+  logic [LQ_IDX_W:0]         ref_count;
+  logic [2:0]                alloc_cnt;
+  entry_vec_t                ref_kill;
+  lq_ptr_t                   ref_tail_after;
+  lq_ptr_t                   ref_tail_pre_q;
+  entry_vec_t                ref_killed_q;
+  entry_vec_t                ref_window;
+  entry_vec_t                ref_cut;
+
+  assign ref_count = lq_age(ref_tail_q, ref_head_q);
+  // The ROB holds only the operations of the LQ, in order from the head, so
+  // an entry's ROB id is the head's id plus its age. A flush names the
+  // operation at flush_pos_i, or the next one.
+  assign rob_head     = rob_base_q;
+  assign flush_rob_id = rob_base_q + rob_id_t'(flush_pos_i);
+
+  function automatic lq_ptr_t entry_ptr(int unsigned idx, lq_ptr_t from);
+    entry_ptr.idx  = LQ_IDX_W'(idx);
+    entry_ptr.wrap = (LQ_IDX_W'(idx) < from.idx) ? !from.wrap : from.wrap;
+  endfunction
+
+  // Dispatch allocates in order at the tail, never in a flush cycle or the
+  // cycle after, and never past the free entries
+  always_comb begin
+    lq_ptr_t next;
+    alloc_cnt = '0;
+    next      = ref_tail_q;
+    for (int k = 0; k < DISP_WIDTH; k++) begin
+      alloc[k]             = '0;
+      alloc[k].slot        = slot_i[k];
+      alloc[k].slot.rob_id = rob_base_q + rob_id_t'(ref_count) + rob_id_t'(alloc_cnt);
+      alloc[k].lq_we       = alloc_req_i[k] && rst_ni && !flush_valid_i && !flush_q;
+      alloc[k].lq_ptr      = next;
+      if (alloc[k].lq_we) begin
+        next      = lq_ptr_add(next, 1);
+        alloc_cnt = alloc_cnt + 3'd1;
+      end
+    end
+    assume (32'(alloc_cnt) + 32'(ref_count) <= LQ_DEPTH);
+    for (int k = 0; k < DISP_WIDTH; k++) begin
+      assume (alloc[k].slot.op inside {OP_LOAD, OP_LR, OP_FENCE, OP_FENCE_I, OP_SC, OP_AMO});
+    end
+  end
+
+  // A flush names a live operation or the next one, and retirement takes the
+  // oldest entries, older than a flush of the same cycle (ROB)
+  always_comb begin
+    if (flush_valid_i) begin
+      assume (flush_pos_i <= ref_count);
+      assume (32'(retire_cnt_i) <= 32'(flush_pos_i));
+    end
+    assume (32'(retire_cnt_i) <= LD_RETIRE_W);
+    assume (32'(retire_cnt_i) <= 32'(ref_count));
+    for (int p = 0; p < LD_PIPES; p++) begin
+      assume (32'(rd_ptr_i[p].idx) < LQ_DEPTH);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      ref_kill[i] = flush_valid_i && ref_valid_q[i]
+                    && (lq_age(entry_ptr(i, ref_head_q), ref_head_q) >= flush_pos_i);
+    end
+    ref_tail_after = ref_tail_q;
+    for (int o = LQ_DEPTH - 1; o >= 0; o--) begin
+      if ((32'(o) < 32'(ref_count)) && ref_kill[lq_ptr_add(ref_head_q, o).idx]) begin
+        ref_tail_after = lq_ptr_add(ref_head_q, o);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_head_q  <= '0;
+      ref_tail_q  <= '0;
+      ref_valid_q <= '0;
+      rob_base_q  <= '0;
+      flush_q     <= 1'b0;
+      ref_tail_pre_q <= '0;
+      ref_killed_q   <= '0;
+    end else begin
+      flush_q        <= flush_valid_i;
+      ref_tail_pre_q <= ref_tail_q;
+      ref_killed_q   <= ref_kill;
+      for (int k = 0; k < LD_RETIRE_W; k++) begin
+        if (3'(k) < retire_cnt_i) begin
+          ref_valid_q[lq_ptr_add(ref_head_q, k).idx] <= 1'b0;
+        end
+      end
+      ref_head_q <= lq_ptr_add(ref_head_q, int'(retire_cnt_i));
+      for (int k = 0; k < DISP_WIDTH; k++) begin
+        if (alloc[k].lq_we) begin
+          ref_valid_q[alloc[k].lq_ptr.idx] <= 1'b1;
+        end
+      end
+      ref_tail_q <= lq_ptr_add(ref_tail_q, int'(alloc_cnt));
+      rob_base_q <= rob_base_q + rob_id_t'(retire_cnt_i);
+      if (flush_valid_i) begin
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+          if (ref_kill[i]) begin
+            ref_valid_q[i] <= 1'b0;
+          end
+        end
+        ref_tail_q <= ref_tail_after;
+      end
+    end
+  end
+
+  // Entries from the head to the tail, and those from the tail to the tail
+  // before the last flush
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      ref_window[i] = lq_age(entry_ptr(i, ref_head_q), ref_head_q) < ref_count;
+      ref_cut[i] = lq_age(entry_ptr(i, ref_tail_q), ref_tail_q)
+                   < lq_age(ref_tail_pre_q, ref_tail_q);
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      // Property 4: the live entries are exactly the allocated ones that
+      // were neither killed nor retired
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        assert (u_dut.valid_q[i] == ref_valid_q[i]);
+      end
+      assert (head == ref_head_q);
+
+      // Induction strengthening: reference order and the state behind it
+      assert (ref_count <= (LQ_IDX_W + 1)'(LQ_DEPTH));
+      assert (ref_valid_q == ref_window);
+      assert (u_dut.walkback_q == flush_q);
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (ref_valid_q[i]) begin
+          assert (u_dut.rob_id_q[i]
+                  == rob_base_q + rob_id_t'(lq_age(entry_ptr(i, ref_head_q), ref_head_q)));
+        end
+      end
+      if (flush_q) begin
+        assert (u_dut.killed_q == ref_killed_q);
+        assert (u_dut.tail_q == ref_tail_pre_q);
+        assert (ref_killed_q == ref_cut);
+        assert (lq_age(ref_tail_pre_q, ref_head_q) <= (LQ_IDX_W + 1)'(LQ_DEPTH));
+        assert (lq_age(ref_tail_q, ref_head_q) <= lq_age(ref_tail_pre_q, ref_head_q));
+      end
+      // Property 4: the walk-back lands on the oldest killed entry
+      if (flush_q) begin
+        assert (u_dut.tail_d == ref_tail_q);
+      end else begin
+        assert (tail == ref_tail_q);
+        assert (count == lq_cnt_t'(ref_count));
+      end
+    end
+  end
+
+  // Reachability of the cases the properties speak about
+  always_ff @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      cover (ref_count == (LQ_IDX_W + 1)'(LQ_DEPTH));
+      cover (flush_q && (ref_killed_q != '0) && (ref_count > 1) && (ref_head_q.wrap != ref_tail_q.wrap));
+      cover (retire_cnt_i == 3'd4);
+    end
+  end
+
+endmodule
