@@ -646,3 +646,217 @@ Two instances on a coherent memory give only the outcomes that the build's
 memory model allows, RVWMO as in the RISC-V unprivileged specification,
 chapter "RVWMO Memory Consistency Model", and RVTSO as in its "Ztso"
 extension chapter.
+
+9. Formal proofs and progress bound
+===================================
+
+9.1 Sizes
+---------
+
+The proofs run at the queue sizes in the table below, set through the size
+defines of ``hw_lsu_pkg``. Every other parameter keeps its value from
+Section 1.
+
+===================== ===== =============================================
+Define                Value Note
+===================== ===== =============================================
+``HW_LSU_LQ_DEPTH``   8
+``HW_LSU_SQ_DEPTH``   9     the smallest SQ that elaborates, see below
+``HW_LSU_CSB_DEPTH``  4
+``HW_LSU_SSIT_DEPTH`` 16    four RAMs of four entries, modeled as flops
+``HW_LSU_LFST_DEPTH`` 4
+===================== ===== =============================================
+
+The LQ keeps the fault cause of a parked load in the index field of an SQ
+pointer, so the SQ index must be at least four bits wide. An SQ of 4 or 8
+entries does not elaborate, and 9 is the smallest size that does. At these
+sizes both builds of the whole LSU elaborate in Yosys, and ``hw_ram_1rw``
+builds the SSIT from flops because no macro is selected. ``make formal``
+checks both before the proofs (the ``elab`` line of its report).
+
+9.2 Proofs
+----------
+
+Each property is proven on the unit that decides it, with the unit's inputs
+driven by a harness in ``formal/`` that assumes only the rules of Sections
+3, 4, 6 and 8, narrowed by the environment bounds of Section 9.4. The harness
+keeps its own reference state (a reference queue, the stores each CSB entry
+holds, a chosen load's older stores) and compares the unit against it with
+immediate assertions. A harness reads a few internal signals where no port
+shows the state, and it names them. The proofs are listed in the table
+below, with the figures of one ``make formal`` run. It took 5 min 23 s on
+the 8-core machine with four proofs at a time, while other jobs kept the
+load average near 20, and the elaboration check before the proofs took
+19 s.
+
+========== ======== =================== ============ ===== ======= ======
+Proof      Property Module              Method       Depth Result  Time
+========== ======== =================== ============ ===== ======= ======
+fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    13 s
+lq         4        ``hw_lsu_lq``       k-induction  3     pass    154 s
+sq         4        ``hw_lsu_sq``       k-induction  3     pass    279 s
+csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    290 s
+csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    144 s
+lq_cover   4        ``hw_lsu_lq``       cover        20    pass    11 s
+sq_cover   4        ``hw_lsu_sq``       cover        24    pass    149 s
+========== ======== =================== ============ ===== ======= ======
+
+The properties are proven in the form below.
+
+1. ``fwd``: a store named by the forwarding result is older than the load,
+   counted from the SQ head of the load's L1 cycle, and forwarded SQ data is
+   that store's data with its data valid.
+2. ``fwd``: when an older store that is not split has its address written
+   and overlapping the load's doubleword in L1, and its page equals the
+   load's page in L2, the L3 result is never "no store" and never CSB data.
+   A forward takes the youngest such store.
+3. ``csb_wmo``, ``csb_tso``: when the L1D accepts the write of an entry, no
+   other entry holds an unwritten store that is older than a store of the
+   written entry. In RVTSO this covers every entry, and in RVWMO the entries
+   of the same line.
+4. ``lq``, ``sq``: the live entries are exactly the allocated entries that no
+   flush killed and that have not retired (LQ) or drained to the CSB (SQ).
+   The head, the commit point and the tail equal the reference, and the tail
+   walks back to the oldest killed entry in the cycle after a flush. The SQ
+   offers the CSB only committed stores from its head, in order.
+   ``csb_wmo``, ``csb_tso``: every accepted store goes to exactly one entry,
+   a store never joins an entry whose write was sent, an entry is allocated
+   only when free and is freed only by its done response, its write is sent
+   once and carries its line, and ``count_o`` and ``empty_o`` match the
+   valid entries.
+5. No proof closed. Section 9.5 gives the bound and the runs that were
+   tried.
+
+The PDR proofs are unbounded and need no depth. The k-induction proofs
+carry extra assertions that tie the unit's state to the reference
+(pointers, kill and walk-back flops, ROB ids and the completion flags of
+the SQ entries), so that the induction closes at a small depth. They are
+proven with the rest. The cover runs show that a full queue, a flush that
+kills entries while committed stores wait, two drains in one cycle and a
+retirement of four loads are reachable under the assumptions. A cover run
+passes when every cover statement is reached.
+
+Each property also has a concurrent assertion in the RTL that runs in
+``make test``, listed in the table below.
+
+======== ==================== ==============================================
+Property Module               Assertions
+======== ==================== ==============================================
+1        ``hw_lsu_fwd_pipe``  ``a_fwd_from_older``, ``a_sel_is_older``
+2        ``hw_lsu_fwd_pipe``  ``a_known_store_seen``
+3        ``hw_lsu_csb``       ``a_write_line_order``, ``a_tso_accept_order``
+4        ``hw_lsu_lq``        ``a_live_window``
+4        ``hw_lsu_sq``        ``a_live_window``
+4        ``hw_lsu_csb``       ``a_write_once``, ``a_done_unsent``
+5        ``hw_lsu_csb``       ``a_visibility``
+======== ==================== ==============================================
+
+9.3 Assumptions
+---------------
+
+The harnesses assume the rules in the table below and nothing stronger.
+Each is written beside its proof as a commented ``assume``.
+
+======= ====== ============================================================
+Section Proofs Rule
+======= ====== ============================================================
+6       all    Reset is low in the first cycle.
+3.1     lq, sq Allocation is in order at the tail, not beyond the free
+               entries, and never in a flush cycle or the cycle after it.
+3.6     lq, sq A flush names a live operation or the one after the youngest.
+3.6     lq, sq Retirement takes the oldest operations, at most four loads or
+               two stores, only completed stores, and in a flush cycle only
+               operations older than the flush.
+3.1     fwd    A live load's SQ tail lies between the SQ head and tail.
+3.3     sq     Store address, store data and the end of a store's search
+               name a live entry with its wrap bit, and the two pipes name
+               different entries.
+8.2     csb    Committed stores reach the CSB in program order, the second
+               slot only with the first.
+4.4     csb    A done response answers an accepted write in a later cycle,
+               and the writes of one line are answered in acceptance order.
+4.2     csb    ``l1d_idle_i`` is high exactly when no write is owed.
+======= ====== ============================================================
+
+The forwarding proof also assumes that the load in L2 is the load that was
+in L1 in the cycle before, with the same mask and doubleword, as the load
+pipe of the *Microarchitecture Specification* provides. The harnesses also
+assume that queue pointers name existing entries.
+
+9.4 Environment bounds
+----------------------
+
+To keep the proofs small the environment is narrowed as in the table below.
+Each narrowing is a subset of the behaviour that Sections 3 and 4 allow.
+
+====== ================================================================
+Proofs Environment bound
+====== ================================================================
+sq     Plain stores only (no SC or AMO), no DTLB miss, no fault, no store
+       crossing a doubleword, no work at the ROB head, and a quiet
+       store-set predictor.
+lq, sq The ROB holds only the unit's operations, in program order, so ROB
+       ids follow the queue without gaps.
+csb    Four line addresses. The merge and order logic of the CSB compares
+       lines only for equality, so four lines give every relation among
+       four entries.
+fwd    One load pipe slice, with its dependence-wait record bit left free.
+====== ================================================================
+
+The LQ proof leaves every other input of the LQ free (pipe results, miss
+data, invalidations, searches), which allows more than the specification.
+
+9.5 Progress bound
+------------------
+
+The bound below is the progress requirement for committed stores. Let cycle
+*A* be the cycle in which the CSB accepts the store that allocates its
+entry, and *S* the number of cycles from *A* on in which the write channel
+stalls or the L1D is offline. The entry's write is accepted by cycle *A* +
+80 + *S*, and the store is performed by its done response, which an L1D
+with a done latency of *D* cycles sends by cycle *A* + 80 + *S* + *D*. With
+an L1D that is online and never stalls the write channel, *S* is zero.
+
+The bound rests on the environment bounds in the table below.
+
+=========================== ===============================================
+Environment bound           Value
+=========================== ===============================================
+Write channel stall         any length, counted in *S*
+L1D offline after reset     until ``l1d_idle_i`` is seen high, counted in
+                            *S*
+Done latency                *D* cycles after acceptance
+=========================== ===============================================
+
+The assertion ``a_visibility`` of ``hw_lsu_csb`` checks the acceptance
+bound in every ``make test`` run. The formal harness of the CSB carries the
+same check, counting the cycles in which the channel neither stalls nor is
+offline (parameter ``CheckBound``, tasks ``bound_wmo`` and ``bound_tso``),
+but no run closed. PDR ran for 12 minutes on the RVTSO build and reached
+frame 76 without a result, and a bounded check of 96 cycles reached a depth
+of 15 in RVTSO and 16 in RVWMO in two minutes. The tasks are therefore not
+part of ``make formal``.
+
+A bound for every operation from dispatch to its retirement or flush is
+not proven either. It would rest on environment bounds on the DTLB refill
+latency, the L1D miss-data and MSHR-free latencies, the write channel's
+ready and done latencies, the scheduler's issue of addresses and store
+data, and the ROB's retirement of completed operations and its flush after
+a replay request. The whole-LSU model that it needs was not built.
+
+9.6 Not proven
+--------------
+
+The items in the list below are outside the proofs.
+
+* Property 5, as stated in Section 9.5.
+* Properties 1 and 2 across units. The proof takes the SQ view of the
+  forwarding unit as its input, so it does not show that an entry keeps its
+  address while a load searches, that the CSB search finds older committed
+  stores, or that the violation search catches a store whose address
+  arrives after the load's L1.
+* Property 3 in the L1D. The proof covers the order in which the CSB's
+  writes are accepted, and the order in which the L1D performs them is the
+  L1D's rule (Section 4.4).
+* Split stores, SC, AMO and faults in the SQ proof, and the ordering unit.
+* Sizes other than those of Section 9.1.

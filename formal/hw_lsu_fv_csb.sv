@@ -108,13 +108,15 @@ module hw_lsu_fv_csb
   // ===========================================================================
 
   // Writes accepted and not yet answered, with their lines and acceptance
-  // order, so that done responses keep the per-line order of Section 4.4
+  // order, so that done responses keep the order of the writes to one line
   entry_vec_t                         owed_q;
   line_addr_t [CSB_DEPTH-1:0]         owed_line_q;
   logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] owed_before_q;
   logic                               wr_fire;
 
-  assign wr_fire  = wr_valid && l1d_wr_ready_i;
+  assign wr_fire = wr_valid && l1d_wr_ready_i;
+
+  // The L1D is idle exactly when no write is owed
   assign l1d_idle = (owed_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,7 +282,8 @@ module hw_lsu_fv_csb
         assert (wr.line == line_q[wr.id]);
       end
 
-      // Property 5: a write is accepted within the bound of Section 4.4
+      // Property 5: a write is accepted within 80 cycles that neither stall
+      // nor fall while the L1D is offline
       if (CheckBound) begin
         for (int e = 0; e < CSB_DEPTH; e++) begin
           if (live_q[e] && held_q[e]) begin

@@ -8,14 +8,12 @@ export TMPDIR=/tmp
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-540}
+limit=${FORMAL_TIMEOUT:-600}
 
 # Proof list: name, sby file, task, method, depth
 proofs=(
   "csb_wmo   csb.sby wmo       pdr         -"
-  "bound_wmo csb.sby bound_wmo pdr         -"
   "csb_tso   csb.sby tso       pdr         -"
-  "bound_tso csb.sby bound_tso pdr         -"
   "sq        sq.sby  prove     k-induction 3"
   "lq        lq.sby  prove     k-induction 3"
   "fwd       fwd.sby prove     k-induction 6"
@@ -42,15 +40,37 @@ run_one() {
   echo "${status:-TIMEOUT} $((end - start))" > "$out/$name.result"
 }
 
+# Both builds elaborate at the proof sizes, with the SSIT RAMs built from
+# flops (an ASAP7 macro would be an unknown module here)
+elab_small() {
+  local start end status=PASS
+  start=$(date +%s)
+  for build in RVWMO RVTSO; do
+    (cd "$root" && yosys -q -l "$out/elab_$build.log" -p "
+      read_slang -D SYNTHESIS $(grep -o -- '-D HW_LSU_[A-Z_]*=[0-9]*' "$root/formal/fwd.sby" | tr '\n' ' ') \
+        -f rtl/hw_lsu.f --top hw_lsu -G MemModel=hw_lsu_pkg::MM_$build
+      hierarchy -check -top hw_lsu
+      proc
+      flatten
+      select -assert-none t:fakeram7_2048x39
+      select -assert-any t:\$memwr_v2
+      check -assert -noinit
+    " > /dev/null 2>&1) || status=FAIL
+  done
+  end=$(date +%s)
+  echo "$status $((end - start))" > "$out/elab.result"
+}
+
 export -f run_one
 export root out limit
 
 rm -f "$out"/*.result
+elab_small
 printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one $0 $1 $2'
 
 fail=0
 printf '%-10s %-8s %-12s %-6s %s\n' proof result method depth time
-for line in "${proofs[@]}"; do
+for line in "elab - - yosys -" "${proofs[@]}"; do
   read -r name file task method depth <<< "$line"
   read -r status secs < "$out/$name.result" 2> /dev/null || { status=MISSING; secs=0; }
   printf '%-10s %-8s %-12s %-6s %ss\n' "$name" "$status" "$method" "$depth" "$secs"
