@@ -684,21 +684,23 @@ keeps its own reference state (a reference queue, the stores each CSB entry
 holds, a chosen load's older stores) and compares the unit against it with
 immediate assertions. A harness reads a few internal signals where no port
 shows the state, and it names them. The proofs are listed in the table
-below, with the figures of one ``make formal`` run. It took 5 min 23 s on
+below, with the figures of one ``make formal`` run. It took 3 min 29 s on
 the 8-core machine with four proofs at a time, while other jobs kept the
-load average near 20, and the elaboration check before the proofs took
-19 s.
+load average between 12 and 16, and the elaboration check before the
+proofs took 24 s.
 
 ========== ======== =================== ============ ===== ======= ======
 Proof      Property Module              Method       Depth Result  Time
 ========== ======== =================== ============ ===== ======= ======
-fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    13 s
-lq         4        ``hw_lsu_lq``       k-induction  3     pass    154 s
-sq         4        ``hw_lsu_sq``       k-induction  3     pass    279 s
-csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    290 s
-csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    144 s
-lq_cover   4        ``hw_lsu_lq``       cover        20    pass    11 s
-sq_cover   4        ``hw_lsu_sq``       cover        24    pass    149 s
+fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    9 s
+lq         4        ``hw_lsu_lq``       k-induction  3     pass    104 s
+sq         4        ``hw_lsu_sq``       k-induction  3     pass    149 s
+csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    173 s
+csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    102 s
+bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    31 s
+bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    28 s
+lq_cover   4        ``hw_lsu_lq``       cover        20    pass    7 s
+sq_cover   4        ``hw_lsu_sq``       cover        24    pass    74 s
 ========== ======== =================== ============ ===== ======= ======
 
 The properties are proven in the form below.
@@ -724,8 +726,10 @@ The properties are proven in the form below.
    only when free and is freed only by its done response, its write is sent
    once and carries its line, and ``count_o`` and ``empty_o`` match the
    valid entries.
-5. No proof closed. Section 9.5 gives the bound and the runs that were
-   tried.
+5. ``bound_wmo``, ``bound_tso``: the write of every CSB entry is accepted
+   within the bound of Section 9.5. These tasks also prove the property 4
+   assertions of the CSB harness by induction, and leave property 3 to
+   the PDR tasks.
 
 The PDR proofs are unbounded and need no depth. The k-induction proofs
 carry extra assertions that tie the unit's state to the reference
@@ -809,13 +813,14 @@ data, invalidations, searches), which allows more than the specification.
 9.5 Progress bound
 ------------------
 
-The bound below is the progress requirement for committed stores. Let cycle
-*A* be the cycle in which the CSB accepts the store that allocates its
-entry, and *S* the number of cycles from *A* on in which the write channel
-stalls or the L1D is offline. The entry's write is accepted by cycle *A* +
-80 + *S*, and the store is performed by its done response, which an L1D
-with a done latency of *D* cycles sends by cycle *A* + 80 + *S* + *D*. With
-an L1D that is online and never stalls the write channel, *S* is zero.
+The progress bound for committed stores is the one of Section 4.4. The
+write of a CSB entry is accepted by cycle *A* + 80 + *S*, where *A* is the
+cycle in which the CSB accepts the store that allocates the entry and *S*
+counts the cycles from *A* on in which the write channel stalls or the L1D
+is offline. Every store in the entry is then performed by the done
+response, which an L1D with a done latency of *D* cycles sends by cycle *A*
++ 80 + *S* + *D*. With an L1D that is online and never stalls the write
+channel, *S* is zero.
 
 The bound rests on the environment bounds in the table below.
 
@@ -828,17 +833,20 @@ L1D offline after reset     until ``l1d_idle_i`` is seen high, counted in
 Done latency                *D* cycles after acceptance
 =========================== ===============================================
 
-The assertion ``a_visibility`` of ``hw_lsu_csb`` checks the acceptance
-bound in every ``make test`` run. The formal harness of the CSB carries the
-same check, counting the cycles in which the channel neither stalls nor is
-offline (parameter ``CheckBound``, tasks ``bound_wmo`` and ``bound_tso``),
-but no run closed. PDR ran for 12 minutes on the RVTSO build and reached
-frame 76 without a result, and a bounded check of 96 cycles reached a depth
-of 15 in RVTSO and 16 in RVWMO in two minutes. The tasks are therefore not
-part of ``make formal``.
+``bound_wmo`` and ``bound_tso`` prove the acceptance bound for every entry
+in both builds. The harness counts, for each entry from *A* on, the cycles
+in which the channel neither stalls nor is offline, and asserts that the
+count stays at or below 80 until the write is accepted. The induction rests
+on invariants that follow an entry through its hold-back, its wait for
+selection and the write and spill registers. While an entry is held back
+its count is no larger than the hold-back age counter, which ends the hold
+at 63. Once it is ready, its count plus the number of entries that must be
+accepted before it or with it, plus one while no write is in flight, stays
+at or below 70. The assertion ``a_visibility`` of ``hw_lsu_csb`` checks the
+same bound in every ``make test`` run.
 
 A bound for every operation from dispatch to its retirement or flush is
-not proven either. It would rest on environment bounds on the DTLB refill
+not proven. It would rest on environment bounds on the DTLB refill
 latency, the L1D miss-data and MSHR-free latencies, the write channel's
 ready and done latencies, the scheduler's issue of addresses and store
 data, and the ROB's retirement of completed operations and its flush after
@@ -849,7 +857,8 @@ a replay request. The whole-LSU model that it needs was not built.
 
 The items in the list below are outside the proofs.
 
-* Property 5, as stated in Section 9.5.
+* Property 5 for operations other than committed stores, as stated in
+  Section 9.5.
 * Properties 1 and 2 across units. The proof takes the SQ view of the
   forwarding unit as its input, so it does not show that an entry keeps its
   address while a load searches, that the CSB search finds older committed

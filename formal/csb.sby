@@ -11,16 +11,16 @@ bound_tso
 [options]
 wmo: mode prove
 tso: mode prove
-bound_wmo: mode bmc
-bound_tso: mode bmc
-bound_wmo: depth 96
-bound_tso: depth 96
+bound_wmo: mode prove
+bound_tso: mode prove
+bound_wmo: depth 3
+bound_tso: depth 3
 
 [engines]
 wmo: abc pdr
 tso: abc pdr
-bound_wmo: abc bmc3
-bound_tso: abc bmc3
+bound_wmo: smtbmc yices
+bound_tso: smtbmc yices
 
 [script]
 wmo: read_slang -D SYNTHESIS -D HW_LSU_LQ_DEPTH=8 -D HW_LSU_SQ_DEPTH=9 -D HW_LSU_CSB_DEPTH=4 -D HW_LSU_SSIT_DEPTH=16 -D HW_LSU_LFST_DEPTH=4 -f rtl/hw_lsu.f formal/hw_lsu_fv_csb.sv --top hw_lsu_fv_csb -G MemModel=hw_lsu_pkg::MM_RVWMO

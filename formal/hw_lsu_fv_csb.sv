@@ -293,11 +293,121 @@ module hw_lsu_fv_csb
       end
 
       // Property 3: a line write passes no held store older than its own,
-      // among all entries in RVTSO and among the entries of its line in RVWMO
-      if (wr_fire) begin
+      // among all entries in RVTSO and among the entries of its line in
+      // RVWMO. The bound tasks leave it to the PDR tasks, because their
+      // induction carries no invariant for it.
+      if (wr_fire && !CheckBound) begin
         for (int f = 0; f < CSB_DEPTH; f++) begin
           if (held_q[f] && (csb_idx_t'(f) != wr.id) && (TSO || (line_q[f] == line_q[wr.id]))) begin
             assert (!later_q[wr.id][f]);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bound strengthening
+  // ===========================================================================
+
+  // An entry is held back, ready and unsent, or sent and waiting in the
+  // write or spill register. Its work is the number of held entries that
+  // must be accepted before it or with it. Once ready it needs at most one
+  // bubble and one accepting cycle per unit of work, and while held back its
+  // life is no longer than its age count, which ends the hold at 63.
+  localparam int unsigned READY_LIMIT = 69;
+
+  entry_vec_t held_back;
+  entry_vec_t ready_wait;
+  entry_vec_t in_flight;
+  logic [CSB_IDX_W:0] sent_work;
+  logic [CSB_DEPTH-1:0][CSB_IDX_W:0] ready_work;
+
+  always_comb begin
+    sent_work = '0;
+    for (int e = 0; e < CSB_DEPTH; e++) begin
+      held_back[e]  = live_q[e] && held_q[e] && !u_dut.ready_q[e] && !u_dut.sent_q[e];
+      ready_wait[e] = live_q[e] && held_q[e] && u_dut.ready_q[e] && !u_dut.sent_q[e];
+      in_flight[e]  = live_q[e] && held_q[e] && u_dut.sent_q[e];
+      sent_work     = sent_work + (CSB_IDX_W + 1)'(in_flight[e]);
+    end
+    for (int e = 0; e < CSB_DEPTH; e++) begin
+      ready_work[e] = sent_work;
+      for (int f = 0; f < CSB_DEPTH; f++) begin
+        if (live_q[f] && held_q[f] && !u_dut.sent_q[f] && ((f == e) || u_dut.older[e][f])) begin
+          ready_work[e] = ready_work[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < CSB_DEPTH; e++) begin : g_bound
+    always_ff @(posedge clk_i) begin
+      if (CheckBound && !init_q && rst_ni) begin
+        if (held_back[e]) begin
+          assert (32'(life_q[e]) <= 32'(u_dut.age_q[TSO ? 0 : e]));
+          for (int f = 0; f < CSB_DEPTH; f++) begin
+            if (TSO && (f != e) && live_q[f]) begin
+              assert (u_dut.older[e][f]);
+            end
+          end
+        end
+        for (int f = 0; f < CSB_DEPTH; f++) begin
+          if (!TSO && (f != e) && held_back[f] && live_q[e] && held_q[e] && u_dut.older[e][f]) begin
+            assert (32'(life_q[e]) <= 32'(u_dut.age_q[f]));
+          end
+        end
+        if (ready_wait[e]) begin
+          assert (32'(life_q[e]) + 32'(ready_work[e]) + ((sent_work == '0) ? 1 : 0)
+                  <= READY_LIMIT + 1);
+        end
+        if (in_flight[e]) begin
+          assert ((wr_valid && (wr.id == csb_idx_t'(e)))
+                  || (u_dut.spill_valid_q && (u_dut.spill_idx_q == csb_idx_t'(e))));
+          if (u_dut.spill_valid_q && (u_dut.spill_idx_q == csb_idx_t'(e))) begin
+            assert (32'(life_q[e]) + 2 <= READY_LIMIT + 1);
+          end else begin
+            assert (32'(life_q[e]) + 1 <= READY_LIMIT + 1);
+          end
+        end
+      end
+    end
+  end
+
+  // Write path, entry state and age order behind the bound
+  always_ff @(posedge clk_i) begin
+    if (CheckBound && !init_q && rst_ni) begin
+      if (u_dut.spill_valid_q) begin
+        assert (wr_valid);
+        assert (in_flight[u_dut.spill_idx_q]);
+      end
+      if (wr_valid) begin
+        assert (in_flight[wr.id]);
+      end
+      assert (sent_work == (CSB_IDX_W + 1)'(wr_valid) + (CSB_IDX_W + 1)'(u_dut.spill_valid_q));
+      assert ((u_dut.open_q & ~(live_q & ~u_dut.sent_q)) == '0);
+      assert ((u_dut.sent_q & ~live_q) == '0);
+      if (wr_valid || (owed_q != '0)) begin
+        assert (online);
+      end
+      for (int e = 0; e < CSB_DEPTH; e++) begin
+        if (live_q[e]) begin
+          assert (u_dut.entry_line[e] == line_q[e]);
+          assert (held_q[e] || u_dut.sent_q[e]);
+        end
+        assert (owed_q[e] == (live_q[e] && !held_q[e]));
+        if (!live_q[e]) begin
+          assert (!held_q[e]);
+        end
+        for (int f = 0; f < CSB_DEPTH; f++) begin
+          for (int g = 0; g < CSB_DEPTH; g++) begin
+            if (live_q[e] && live_q[f] && live_q[g] && (e != g)
+                && u_dut.older[e][f] && u_dut.older[f][g]) begin
+              assert (u_dut.older[e][g]);
+            end
+          end
+          if ((e != f) && u_dut.open_q[e] && u_dut.open_q[f]) begin
+            assert (!TSO && (line_q[e] != line_q[f]));
           end
         end
       end

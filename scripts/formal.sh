@@ -14,6 +14,8 @@ limit=${FORMAL_TIMEOUT:-600}
 proofs=(
   "csb_wmo   csb.sby wmo       pdr         -"
   "csb_tso   csb.sby tso       pdr         -"
+  "bound_wmo csb.sby bound_wmo k-induction 3"
+  "bound_tso csb.sby bound_tso k-induction 3"
   "sq        sq.sby  prove     k-induction 3"
   "lq        lq.sby  prove     k-induction 3"
   "fwd       fwd.sby prove     k-induction 6"
