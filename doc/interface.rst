@@ -684,23 +684,23 @@ keeps its own reference state (a reference queue, the stores each CSB entry
 holds, a chosen load's older stores) and compares the unit against it with
 immediate assertions. A harness reads a few internal signals where no port
 shows the state, and it names them. The proofs are listed in the table
-below, with the figures of one ``make formal`` run. It took 3 min 29 s on
+below, with the figures of one ``make formal`` run. It took 2 min 21 s on
 the 8-core machine with four proofs at a time, while other jobs kept the
-load average between 12 and 16, and the elaboration check before the
-proofs took 24 s.
+load average between 10 and 15, and the elaboration check before the proofs
+took 10 s.
 
 ========== ======== =================== ============ ===== ======= ======
 Proof      Property Module              Method       Depth Result  Time
 ========== ======== =================== ============ ===== ======= ======
-fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    9 s
-lq         4        ``hw_lsu_lq``       k-induction  3     pass    104 s
-sq         4        ``hw_lsu_sq``       k-induction  3     pass    149 s
-csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    173 s
-csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    102 s
-bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    31 s
-bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    28 s
-lq_cover   4        ``hw_lsu_lq``       cover        20    pass    7 s
-sq_cover   4        ``hw_lsu_sq``       cover        24    pass    74 s
+fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    7 s
+lq         4        ``hw_lsu_lq``       k-induction  3     pass    52 s
+sq         4        ``hw_lsu_sq``       k-induction  3     pass    97 s
+csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    110 s
+csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    64 s
+bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    16 s
+bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    16 s
+lq_cover   4        ``hw_lsu_lq``       cover        20    pass    6 s
+sq_cover   4        ``hw_lsu_sq``       cover        24    pass    64 s
 ========== ======== =================== ============ ===== ======= ======
 
 The properties are proven in the form below.

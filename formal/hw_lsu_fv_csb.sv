@@ -5,21 +5,21 @@
 module hw_lsu_fv_csb
   import hw_lsu_pkg::*;
 #(
-    parameter mem_model_e MemModel   = MM_RVWMO,
-    parameter bit         CheckBound = 1'b0,
+    parameter  mem_model_e  MemModel    = MM_RVWMO,
+    parameter  bit          CheckBound  = 1'b0,
     localparam int unsigned LINE_PICK_W = 2
 ) (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input csb_insert_t  [CSB_INSERT_W-1:0]     insert_raw_i,
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input csb_insert_t  [CSB_INSERT_W-1:0]                  insert_raw_i,
     input logic         [CSB_INSERT_W-1:0][LINE_PICK_W-1:0] line_pick_i,
-    input csb_search1_t [LD_PIPES-1:0]         search1_i,
-    input ld_l2_t       [LD_PIPES-1:0]         search2_i,
-    input logic         [CSB_DEPTH-1:0]        load_wait_i,
-    input logic                                drain_req_i,
-    input logic                                l1d_wr_ready_i,
-    input logic                                l1d_done_valid_i,
-    input csb_idx_t                            l1d_done_id_i
+    input csb_search1_t [    LD_PIPES-1:0]                  search1_i,
+    input ld_l2_t       [    LD_PIPES-1:0]                  search2_i,
+    input logic         [   CSB_DEPTH-1:0]                  load_wait_i,
+    input logic                                             drain_req_i,
+    input logic                                             l1d_wr_ready_i,
+    input logic                                             l1d_done_valid_i,
+    input csb_idx_t                                         l1d_done_id_i
 );
 
   localparam logic TSO = (MemModel == MM_RVTSO);
@@ -44,10 +44,10 @@ module hw_lsu_fv_csb
   typedef logic [LIFE_W-1:0] life_t;
 
   logic        [CSB_INSERT_W-1:0] accept;
-  csb_result_t [LD_PIPES-1:0]     result;
+  csb_result_t [    LD_PIPES-1:0] result;
   entry_vec_t                     valid;
   logic                           empty;
-  logic        [CSB_IDX_W:0]      count;
+  logic        [     CSB_IDX_W:0] count;
   logic                           wr_valid;
   l1d_wr_t                        wr;
   logic                           l1d_idle;
@@ -109,12 +109,12 @@ module hw_lsu_fv_csb
 
   // Writes accepted and not yet answered, with their lines and acceptance
   // order, so that done responses keep the order of the writes to one line
-  entry_vec_t                         owed_q;
-  line_addr_t [CSB_DEPTH-1:0]         owed_line_q;
+  entry_vec_t                                owed_q;
+  line_addr_t [CSB_DEPTH-1:0]                owed_line_q;
   logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] owed_before_q;
-  logic                               wr_fire;
+  logic                                      wr_fire;
 
-  assign wr_fire = wr_valid && l1d_wr_ready_i;
+  assign wr_fire  = wr_valid && l1d_wr_ready_i;
 
   // The L1D is idle exactly when no write is owed
   assign l1d_idle = (owed_q == '0);
@@ -162,11 +162,11 @@ module hw_lsu_fv_csb
 
   // held_q: the entry holds stores whose write has not been accepted.
   // later_q[e][f]: entry e holds a store younger than some store of entry f.
-  entry_vec_t                            live_q;
-  entry_vec_t                            held_q;
-  line_addr_t [CSB_DEPTH-1:0]            line_q;
+  entry_vec_t                                live_q;
+  entry_vec_t                                held_q;
+  line_addr_t [CSB_DEPTH-1:0]                line_q;
   logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] later_q;
-  entry_vec_t                            done_vec;
+  entry_vec_t                                done_vec;
 
   always_comb begin
     done_vec = '0;
@@ -345,7 +345,7 @@ module hw_lsu_fv_csb
     always_ff @(posedge clk_i) begin
       if (CheckBound && !init_q && rst_ni) begin
         if (held_back[e]) begin
-          assert (32'(life_q[e]) <= 32'(u_dut.age_q[TSO ? 0 : e]));
+          assert (32'(life_q[e]) <= 32'(u_dut.age_q[TSO?0 : e]));
           for (int f = 0; f < CSB_DEPTH; f++) begin
             if (TSO && (f != e) && live_q[f]) begin
               assert (u_dut.older[e][f]);

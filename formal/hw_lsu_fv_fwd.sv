@@ -77,9 +77,9 @@ module hw_lsu_fv_fwd
   end
 
   // L2 carries the load that was in L1 one cycle earlier
-  logic       l1_valid_q;
-  byte_mask_t l1_mask_q;
-  logic [DW_IN_PAGE_W-1:0] l1_dw_q;
+  logic                          l1_valid_q;
+  byte_mask_t                    l1_mask_q;
+  logic       [DW_IN_PAGE_W-1:0] l1_dw_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,8 +120,8 @@ module hw_lsu_fv_fwd
   // Age of entry idx counted from the head
   function automatic logic [SQ_IDX_W:0] entry_age(int unsigned idx, sq_ptr_t head);
     sq_ptr_t ptr;
-    ptr.idx  = SQ_IDX_W'(idx);
-    ptr.wrap = (SQ_IDX_W'(idx) < head.idx) ? !head.wrap : head.wrap;
+    ptr.idx   = SQ_IDX_W'(idx);
+    ptr.wrap  = (SQ_IDX_W'(idx) < head.idx) ? !head.wrap : head.wrap;
     entry_age = sq_age(ptr, head);
   endfunction
 

@@ -5,36 +5,36 @@
 module hw_lsu_fv_lq
   import hw_lsu_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic        [DISP_WIDTH-1:0]  alloc_req_i,
-    input disp_slot_t  [DISP_WIDTH-1:0]  slot_i,
-    input ssp_d1_t     [DISP_WIDTH-1:0]  ssp_d1_i,
-    input logic        [2:0]             retire_cnt_i,
-    input logic                          flush_valid_i,
-    input logic        [LQ_IDX_W:0]      flush_pos_i,
-    input lq_replay_t                    half_req_i,
-    input lq_ptr_t     [LD_PIPES-1:0]    rd_ptr_i,
-    input ld_l2_t      [LD_PIPES-1:0]    l2_i,
-    input logic        [LD_PIPES-1:0]    l2_half_i,
-    input logic        [LD_PIPES-1:0]    l2_wait_i,
-    input ld_park_t    [LD_PIPES-1:0]    l3_park_i,
-    input fwd_result_t [LD_PIPES-1:0]    l3_fwd_i,
-    input ld_l4_t      [LD_PIPES-1:0]    l4_i,
-    input sq_ptr_t                       sq_head_i,
-    input sq_view_t    [SQ_DEPTH-1:0]    sq_view_i,
-    input logic        [CSB_DEPTH-1:0]   csb_valid_i,
-    input logic                          st_addr_pulse_i,
-    input logic                          dtlb_refill_i,
-    input logic                          mshr_free_i,
-    input logic                          l1d_online_i,
-    input st_search_t  [ST_PIPES-1:0]    st_search_i,
-    input logic                          inv_valid_i,
-    input line_addr_t                    inv_line_i,
-    input logic                          fill_valid_i,
-    input l1d_fill_t                     fill_i,
-    input late_req_t                     late_req_i,
-    input logic                          head_done_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic        [DISP_WIDTH-1:0] alloc_req_i,
+    input disp_slot_t  [DISP_WIDTH-1:0] slot_i,
+    input ssp_d1_t     [DISP_WIDTH-1:0] ssp_d1_i,
+    input logic        [           2:0] retire_cnt_i,
+    input logic                         flush_valid_i,
+    input logic        [    LQ_IDX_W:0] flush_pos_i,
+    input lq_replay_t                   half_req_i,
+    input lq_ptr_t     [  LD_PIPES-1:0] rd_ptr_i,
+    input ld_l2_t      [  LD_PIPES-1:0] l2_i,
+    input logic        [  LD_PIPES-1:0] l2_half_i,
+    input logic        [  LD_PIPES-1:0] l2_wait_i,
+    input ld_park_t    [  LD_PIPES-1:0] l3_park_i,
+    input fwd_result_t [  LD_PIPES-1:0] l3_fwd_i,
+    input ld_l4_t      [  LD_PIPES-1:0] l4_i,
+    input sq_ptr_t                      sq_head_i,
+    input sq_view_t    [  SQ_DEPTH-1:0] sq_view_i,
+    input logic        [ CSB_DEPTH-1:0] csb_valid_i,
+    input logic                         st_addr_pulse_i,
+    input logic                         dtlb_refill_i,
+    input logic                         mshr_free_i,
+    input logic                         l1d_online_i,
+    input st_search_t  [  ST_PIPES-1:0] st_search_i,
+    input logic                         inv_valid_i,
+    input line_addr_t                   inv_line_i,
+    input logic                         fill_valid_i,
+    input l1d_fill_t                    fill_i,
+    input late_req_t                    late_req_i,
+    input logic                         head_done_i
 );
 
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
@@ -50,12 +50,12 @@ module hw_lsu_fv_lq
   lq_cnt_t                      count;
   rob_id_t                      rob_head;
   rob_id_t                      flush_rob_id;
-  lq_replay_t  [LD_PIPES-1:0]   replay;
-  logic        [LD_PIPES-1:0]   issue_ready;
-  lq_rd_t      [LD_PIPES-1:0]   rd;
+  lq_replay_t  [  LD_PIPES-1:0] replay;
+  logic        [  LD_PIPES-1:0] issue_ready;
+  lq_rd_t      [  LD_PIPES-1:0] rd;
   entry_vec_t                   owed;
   lq_barrier_t                  barrier;
-  logic        [CSB_DEPTH-1:0]  csb_wait;
+  logic        [ CSB_DEPTH-1:0] csb_wait;
   logic                         fill_ready;
   logic                         late_gnt;
   logic                         late_wb_valid;
@@ -132,21 +132,21 @@ module hw_lsu_fv_lq
   // Reference queue
   // ===========================================================================
 
-  lq_ptr_t                   ref_head_q;
-  lq_ptr_t                   ref_tail_q;
-  entry_vec_t                ref_valid_q;
-  rob_id_t                   rob_base_q;
-  logic                      flush_q;
-  logic [LQ_IDX_W:0]         ref_count;
-  logic [2:0]                alloc_cnt;
-  entry_vec_t                ref_kill;
-  lq_ptr_t                   ref_tail_after;
-  lq_ptr_t                   ref_tail_pre_q;
-  entry_vec_t                ref_killed_q;
-  entry_vec_t                ref_window;
-  entry_vec_t                ref_cut;
+  lq_ptr_t                 ref_head_q;
+  lq_ptr_t                 ref_tail_q;
+  entry_vec_t              ref_valid_q;
+  rob_id_t                 rob_base_q;
+  logic                    flush_q;
+  logic       [LQ_IDX_W:0] ref_count;
+  logic       [       2:0] alloc_cnt;
+  entry_vec_t              ref_kill;
+  lq_ptr_t                 ref_tail_after;
+  lq_ptr_t                 ref_tail_pre_q;
+  entry_vec_t              ref_killed_q;
+  entry_vec_t              ref_window;
+  entry_vec_t              ref_cut;
 
-  assign ref_count = lq_age(ref_tail_q, ref_head_q);
+  assign ref_count    = lq_age(ref_tail_q, ref_head_q);
   // The ROB holds only the operations of the LQ, in order from the head, so
   // an entry's ROB id is the head's id plus its age. A flush names the
   // operation at flush_pos_i, or the next one.
@@ -197,8 +197,8 @@ module hw_lsu_fv_lq
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      ref_kill[i] = flush_valid_i && ref_valid_q[i]
-                    && (lq_age(entry_ptr(i, ref_head_q), ref_head_q) >= flush_pos_i);
+      ref_kill[i] = flush_valid_i && ref_valid_q[i] &&
+          (lq_age(entry_ptr(i, ref_head_q), ref_head_q) >= flush_pos_i);
     end
     ref_tail_after = ref_tail_q;
     for (int o = LQ_DEPTH - 1; o >= 0; o--) begin
@@ -210,11 +210,11 @@ module hw_lsu_fv_lq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_head_q  <= '0;
-      ref_tail_q  <= '0;
-      ref_valid_q <= '0;
-      rob_base_q  <= '0;
-      flush_q     <= 1'b0;
+      ref_head_q     <= '0;
+      ref_tail_q     <= '0;
+      ref_valid_q    <= '0;
+      rob_base_q     <= '0;
+      flush_q        <= 1'b0;
       ref_tail_pre_q <= '0;
       ref_killed_q   <= '0;
     end else begin
@@ -250,8 +250,8 @@ module hw_lsu_fv_lq
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
       ref_window[i] = lq_age(entry_ptr(i, ref_head_q), ref_head_q) < ref_count;
-      ref_cut[i] = lq_age(entry_ptr(i, ref_tail_q), ref_tail_q)
-                   < lq_age(ref_tail_pre_q, ref_tail_q);
+      ref_cut[i] = lq_age(entry_ptr(i, ref_tail_q), ref_tail_q) <
+          lq_age(ref_tail_pre_q, ref_tail_q);
     end
   end
 
@@ -274,8 +274,8 @@ module hw_lsu_fv_lq
       assert (u_dut.walkback_q == flush_q);
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (ref_valid_q[i]) begin
-          assert (u_dut.rob_id_q[i]
-                  == rob_base_q + rob_id_t'(lq_age(entry_ptr(i, ref_head_q), ref_head_q)));
+          assert (u_dut.rob_id_q[i] ==
+                  rob_base_q + rob_id_t'(lq_age(entry_ptr(i, ref_head_q), ref_head_q)));
         end
       end
       if (flush_q) begin

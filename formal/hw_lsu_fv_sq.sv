@@ -7,17 +7,17 @@ module hw_lsu_fv_sq
 (
     input logic                          clk_i,
     input logic                          rst_ni,
-    input logic        [DISP_WIDTH-1:0]  alloc_req_i,
-    input logic        [1:0]             retire_cnt_i,
+    input logic       [  DISP_WIDTH-1:0] alloc_req_i,
+    input logic       [             1:0] retire_cnt_i,
     input logic                          flush_valid_i,
-    input logic        [SQ_IDX_W:0]      flush_pos_i,
-    input sq_ptr_t     [ST_PIPES-1:0]    rd_ptr_i,
-    input st_s1_t      [ST_PIPES-1:0]    s1_i,
-    input sq_replay_t  [ST_PIPES-1:0]    s3_i,
-    input logic        [ST_PIPES-1:0]    data_valid_i,
-    input st_data_t    [ST_PIPES-1:0]    data_i,
-    input logic        [CSB_INSERT_W-1:0] csb_ready_i,
-    input disp_slot_t  [DISP_WIDTH-1:0]  slot_i
+    input logic       [      SQ_IDX_W:0] flush_pos_i,
+    input sq_ptr_t    [    ST_PIPES-1:0] rd_ptr_i,
+    input st_s1_t     [    ST_PIPES-1:0] s1_i,
+    input sq_replay_t [    ST_PIPES-1:0] s3_i,
+    input logic       [    ST_PIPES-1:0] data_valid_i,
+    input st_data_t   [    ST_PIPES-1:0] data_i,
+    input logic       [CSB_INSERT_W-1:0] csb_ready_i,
+    input disp_slot_t [  DISP_WIDTH-1:0] slot_i
 );
 
   typedef logic [SQ_DEPTH-1:0] entry_vec_t;
@@ -26,20 +26,20 @@ module hw_lsu_fv_sq
   // Unit under proof
   // ===========================================================================
 
-  disp_alloc_t [DISP_WIDTH-1:0]   alloc;
-  ssp_d1_t     [DISP_WIDTH-1:0]   ssp_d1;
+  disp_alloc_t [  DISP_WIDTH-1:0] alloc;
+  ssp_d1_t     [  DISP_WIDTH-1:0] ssp_d1;
   sq_ptr_t                        tail;
   sq_ptr_t                        head;
   sq_cnt_t                        free;
   sq_cnt_t                        count;
   rob_id_t                        rob_head;
   rob_id_t                        flush_rob_id;
-  st_replay_t  [ST_PIPES-1:0]     replay;
-  logic        [ST_PIPES-1:0]     issue_ready;
-  sq_rd_t      [ST_PIPES-1:0]     rd;
-  sq_view_t    [SQ_DEPTH-1:0]     view;
-  logic        [CMPL_PORTS-1:0]   cmpl_valid;
-  rob_id_t     [CMPL_PORTS-1:0]   cmpl_rob_id;
+  st_replay_t  [    ST_PIPES-1:0] replay;
+  logic        [    ST_PIPES-1:0] issue_ready;
+  sq_rd_t      [    ST_PIPES-1:0] rd;
+  sq_view_t    [    SQ_DEPTH-1:0] view;
+  logic        [  CMPL_PORTS-1:0] cmpl_valid;
+  rob_id_t     [  CMPL_PORTS-1:0] cmpl_rob_id;
   csb_insert_t [CSB_INSERT_W-1:0] csb_insert;
   logic        [CSB_INSERT_W-1:0] csb_accept;
   sq_head_t                       head_view;
@@ -104,14 +104,14 @@ module hw_lsu_fv_sq
   // Reference queue
   // ===========================================================================
 
-  sq_ptr_t                    ref_head_q;
-  sq_ptr_t                    ref_cmt_q;
-  sq_ptr_t                    ref_tail_q;
-  entry_vec_t                 ref_valid_q;
-  entry_vec_t                 ref_committed_q;
-  entry_vec_t                 ref_done_q;
-  rob_id_t                    rob_base_q;
-  logic                       flush_q;
+  sq_ptr_t    ref_head_q;
+  sq_ptr_t    ref_cmt_q;
+  sq_ptr_t    ref_tail_q;
+  entry_vec_t ref_valid_q;
+  entry_vec_t ref_committed_q;
+  entry_vec_t ref_done_q;
+  rob_id_t    rob_base_q;
+  logic       flush_q;
 
   // Entry pointer with the wrap bit of a live entry
   function automatic sq_ptr_t entry_ptr(int unsigned idx, sq_ptr_t from);
@@ -119,18 +119,18 @@ module hw_lsu_fv_sq
     entry_ptr.wrap = (SQ_IDX_W'(idx) < from.idx) ? !from.wrap : from.wrap;
   endfunction
 
-  logic [SQ_IDX_W:0] ref_count;
-  logic [SQ_IDX_W:0] ref_uncommitted;
-  logic [2:0]        alloc_cnt;
-  logic [1:0]        accept_cnt;
-  logic [1:0]        ready_cnt;
-  entry_vec_t        ref_kill;
-  sq_ptr_t           ref_tail_after;
-  sq_ptr_t           ref_tail_pre_q;
-  entry_vec_t        ref_killed_q;
-  entry_vec_t        ref_window;
-  entry_vec_t        ref_cmt_window;
-  entry_vec_t        ref_cut;
+  logic       [SQ_IDX_W:0] ref_count;
+  logic       [SQ_IDX_W:0] ref_uncommitted;
+  logic       [       2:0] alloc_cnt;
+  logic       [       1:0] accept_cnt;
+  logic       [       1:0] ready_cnt;
+  entry_vec_t              ref_kill;
+  sq_ptr_t                 ref_tail_after;
+  sq_ptr_t                 ref_tail_pre_q;
+  entry_vec_t              ref_killed_q;
+  entry_vec_t              ref_window;
+  entry_vec_t              ref_cmt_window;
+  entry_vec_t              ref_cut;
 
   assign ref_count       = sq_age(ref_tail_q, ref_head_q);
   assign ref_uncommitted = sq_age(ref_tail_q, ref_cmt_q);
@@ -234,8 +234,8 @@ module hw_lsu_fv_sq
   // Entries killed by this cycle's flush
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      ref_kill[i] = flush_valid_i && ref_valid_q[i] && !ref_committed_q[i]
-                    && (sq_age(entry_ptr(i, ref_cmt_q), ref_cmt_q) >= flush_pos_i);
+      ref_kill[i] = flush_valid_i && ref_valid_q[i] && !ref_committed_q[i] &&
+          (sq_age(entry_ptr(i, ref_cmt_q), ref_cmt_q) >= flush_pos_i);
     end
   end
 
@@ -259,8 +259,9 @@ module hw_lsu_fv_sq
       // Completion, ignored for an entry that this cycle's flush kills
       for (int k = 0; k < CMPL_PORTS; k++) begin
         for (int i = 0; i < SQ_DEPTH; i++) begin
-          if (cmpl_valid[k] && !ref_kill[i] && ref_valid_q[i] && !ref_committed_q[i]
-              && (entry_rob(i) == cmpl_rob_id[k])) begin
+          if (cmpl_valid[k] && !ref_kill[i] && ref_valid_q[i] && !ref_committed_q[i] && (entry_rob(
+                  i
+              ) == cmpl_rob_id[k])) begin
             ref_done_q[i] <= 1'b1;
           end
         end
@@ -318,11 +319,11 @@ module hw_lsu_fv_sq
   // and from the tail to the tail before the last flush
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      ref_window[i]     = sq_age(entry_ptr(i, ref_head_q), ref_head_q) < ref_count;
-      ref_cmt_window[i] = sq_age(entry_ptr(i, ref_head_q), ref_head_q)
-                          < sq_age(ref_cmt_q, ref_head_q);
-      ref_cut[i]        = sq_age(entry_ptr(i, ref_tail_q), ref_tail_q)
-                          < sq_age(ref_tail_pre_q, ref_tail_q);
+      ref_window[i] = sq_age(entry_ptr(i, ref_head_q), ref_head_q) < ref_count;
+      ref_cmt_window[i] = sq_age(entry_ptr(i, ref_head_q), ref_head_q) <
+          sq_age(ref_cmt_q, ref_head_q);
+      ref_cut[i] = sq_age(entry_ptr(i, ref_tail_q), ref_tail_q) <
+          sq_age(ref_tail_pre_q, ref_tail_q);
     end
   end
 
@@ -375,8 +376,9 @@ module hw_lsu_fv_sq
       end
       for (int k = 0; k < CMPL_PORTS; k++) begin
         for (int i = 0; i < SQ_DEPTH; i++) begin
-          if (cmpl_valid[k] && ref_valid_q[i] && !ref_committed_q[i]
-              && (entry_rob(i) == cmpl_rob_id[k])) begin
+          if (cmpl_valid[k] && ref_valid_q[i] && !ref_committed_q[i] && (entry_rob(
+                  i
+              ) == cmpl_rob_id[k])) begin
             assert (u_dut.commit_src[i].addr_valid && u_dut.commit_src[i].data_valid);
           end
         end
@@ -400,8 +402,8 @@ module hw_lsu_fv_sq
         assert (ref_valid_q[ref_head_q.idx] && ref_committed_q[ref_head_q.idx]);
       end
       if (csb_insert[1].valid) begin
-        assert (ref_valid_q[sq_ptr_add(ref_head_q, 1).idx]
-                && ref_committed_q[sq_ptr_add(ref_head_q, 1).idx]);
+        assert (ref_valid_q[sq_ptr_add(ref_head_q, 1).idx] &&
+                ref_committed_q[sq_ptr_add(ref_head_q, 1).idx]);
       end
     end
   end

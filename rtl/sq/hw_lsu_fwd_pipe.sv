@@ -397,16 +397,23 @@ module hw_lsu_fwd_pipe
   entry_vec_t known_l1;
   entry_vec_t known_l2_q;
   entry_vec_t known_l3_q;
+  logic       fwd_sq_data;
+  logic       fwd_sq_older;
+  logic       known_missed;
+
+  function automatic logic [SQ_IDX_W:0] entry_age(sq_idx_t idx, sq_ptr_t head);
+    sq_ptr_t ptr;
+    ptr.idx   = idx;
+    ptr.wrap  = (idx < head.idx) ? !head.wrap : head.wrap;
+    entry_age = sq_age(ptr, head);
+  endfunction
 
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       known_l1[i] = req_i.valid && sq_view_i[i].valid && sq_view_i[i].addr_valid
                     && !sq_view_i[i].split && (sq_view_i[i].dw_idx == req_i.dw_idx)
                     && |(sq_view_i[i].mask & req_i.mask)
-                    && (sq_age('{wrap: (SQ_IDX_W'(i) < sq_head_i.idx) ? !sq_head_i.wrap
-                                                                       : sq_head_i.wrap,
-                                 idx: SQ_IDX_W'(i)}, sq_head_i)
-                        < sq_age(req_i.sq_tail, sq_head_i));
+                    && (entry_age(SQ_IDX_W'(i), sq_head_i) < sq_age(req_i.sq_tail, sq_head_i));
     end
   end
 
@@ -422,12 +429,13 @@ module hw_lsu_fwd_pipe
     end
   end
 
-  `HW_ASSERT(a_fwd_from_older,
-             ((result_o.kind == FWD_DATA) && result_o.from_sq)
-             |-> (sel_older && (result_o.data == sq_view_i[result_o.sq_ptr.idx].data)))
-  `HW_ASSERT(a_known_store_seen,
-             (known_l3_q != '0)
-             |-> ((result_o.kind != FWD_NONE) && !((result_o.kind == FWD_DATA) && !result_o.from_sq)))
+  assign fwd_sq_data = (result_o.kind == FWD_DATA) && result_o.from_sq;
+  assign fwd_sq_older = sel_older && (result_o.data == sq_view_i[result_o.sq_ptr.idx].data);
+  assign known_missed = (result_o.kind == FWD_NONE)
+                        || ((result_o.kind == FWD_DATA) && !result_o.from_sq);
+
+  `HW_ASSERT(a_fwd_from_older, fwd_sq_data |-> fwd_sq_older)
+  `HW_ASSERT(a_known_store_seen, (known_l3_q != '0) |-> !known_missed)
   `HW_ASSERT_NEVER(a_hit_not_older, l2_valid_q && |((hit_low_q | hit_high_q) & ~older_q))
   `HW_ASSERT(a_sel_is_older, sq_hit_q |-> sel_older)
   `HW_ASSERT(a_l2_matches_l1, l2_search |-> l2_matches_l1)
