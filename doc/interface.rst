@@ -269,7 +269,10 @@ wakeup.
 ``replay_valid_o`` with ``replay_rob_id_o`` asks the ROB to flush from that
 load, inclusive, because the load may have read a stale value. The ROB must
 issue that flush before it retires the load, unless an older flush has killed
-the load already. The LSU shows at most one request a cycle, always the oldest
+the load already. A load that a request names is not counted by
+``ld_retire_cnt_i`` in the cycle of the request. In that cycle the ROB retires
+only operations older than the load, and it flushes from the load as for any
+other request. The LSU shows at most one request a cycle, always the oldest
 load found in that cycle. The request is decided in the cycle in which it is
 shown, from the L1D load response and the flush of that cycle, so
 ``replay_valid_o`` and ``replay_rob_id_o`` are not driven from flops. A

@@ -761,6 +761,9 @@ Ordering unit result (RVWMO)    result of an LR or split load held for the
 Miss data (RVWMO)               taken for an entry that waits with
                                 ``WAIT_MISS``, before the kill of the entry
                                 (Section 9.2)
+Split load half (RVWMO)         half of a split load in L2 of pipe 0
+                                (``l2_half_o``) for the marked-load compare,
+                                before the kill of L2
 =============================== ===============================================
 
 Each of these inputs can add only candidates that the flush of that cycle
