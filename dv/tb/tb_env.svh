@@ -247,10 +247,11 @@ class tb_env;
   // One clock cycle
   // ===========================================================================
 
-  // The flush that reached the LSU, after the head-busy gate in the top level
+  // The flush and retire counts that reached the LSU, after the gates in the
+  // top level
   function tb_drive_t applied(tb_drive_t d, tb_sample_t s);
     if (s.head_busy && d.flush_rob_id == d.rob_head_id) d.flush_valid = 1'b0;
-    return d;
+    return tb_hold_named(d, rob.plan_cur, s.replay_valid, s.replay_rob_id);
   endfunction
 
   function void step(tb_sample_t s, logic rst_n, output tb_drive_t next);
@@ -308,12 +309,13 @@ class tb_env;
             resets
             ));
     tb_info($sformatf(
-            "flushes: trap %0d, replay %0d, branch %0d, other %0d; replay requests %0d",
+            "flushes: trap %0d, replay %0d, branch %0d, other %0d; replay requests %0d, %0d held a retirement",
             rob.flush_count[1],
             rob.flush_count[2],
             rob.flush_count[3],
             rob.flush_count[4],
-            rob.replay_requests
+            rob.replay_requests,
+            rob.held_retires
             ));
     tb_info($sformatf(
             "L1D: %0d hits, %0d misses, %0d refused, %0d fills, %0d writes, %0d write misses, %0d invalidations, %0d atomics",

@@ -90,6 +90,26 @@ package tb_pkg;
     xdata_t                     reg_rsp_rdata;
   } tb_sample_t;
 
+  // Loads that the ROB means to retire in a cycle, oldest first, each with
+  // the number of SQ-holding operations retired ahead of it
+  typedef struct packed {
+    rob_id_t [LD_RETIRE_W-1:0]   ld_rob_id;
+    logic [LD_RETIRE_W-1:0][1:0] st_before;
+  } tb_retire_plan_t;
+
+  // Retirement stops short of a load named by the replay request of the
+  // same cycle, so the retire counts follow the request combinationally
+  function automatic tb_drive_t tb_hold_named(tb_drive_t d, tb_retire_plan_t plan,
+                                              logic replay_valid, rob_id_t replay_rob_id);
+    for (int k = LD_RETIRE_W - 1; k >= 0; k--) begin
+      if (replay_valid && k < int'(d.ld_retire_cnt) && plan.ld_rob_id[k] == replay_rob_id) begin
+        d.ld_retire_cnt = 3'(k);
+        d.st_retire_cnt = plan.st_before[k];
+      end
+    end
+    return d;
+  endfunction
+
   // ===========================================================================
   // DTLB view
   // ===========================================================================

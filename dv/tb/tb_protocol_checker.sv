@@ -33,12 +33,14 @@ module tb_protocol_checker
     input logic                        head_cmpl_valid_o,
     input head_cmpl_t                  head_cmpl_o,
 
-    input rob_id_t rob_head_id_i,
-    input logic    flush_valid_i,
-    input rob_id_t flush_rob_id_i,
-    input logic    flush_request_i,
-    input logic    replay_valid_o,
-    input logic    head_busy_o,
+    input rob_id_t    rob_head_id_i,
+    input logic [2:0] ld_retire_cnt_i,
+    input logic       flush_valid_i,
+    input rob_id_t    flush_rob_id_i,
+    input logic       flush_request_i,
+    input logic       replay_valid_o,
+    input rob_id_t    replay_rob_id_o,
+    input logic       head_busy_o,
 
     input logic         [TLB_PORTS-1:0] dtlb_req_valid_o,
     input dtlb_req_t    [TLB_PORTS-1:0] dtlb_req_o,
@@ -246,6 +248,39 @@ module tb_protocol_checker
     end
   end
 
+  // ===========================================================================
+  // Loads retired in the cycle
+  // ===========================================================================
+  // The LQ is empty in the first cycle after reset, so its head starts at the
+  // tail shown then and moves by the retire count.
+
+  logic    lq_head_known_q;
+  lq_idx_t lq_head_q;
+  lq_idx_t lq_head;
+  logic    named_retires;
+
+  assign lq_head = lq_head_known_q ? lq_head_q : lq_tail_o.idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lq_head_known_q <= 1'b0;
+      lq_head_q       <= '0;
+    end else begin
+      lq_head_known_q <= 1'b1;
+      lq_head_q       <= lq_idx_t'((int'(lq_head) + int'(ld_retire_cnt_i)) % LQ_DEPTH);
+    end
+  end
+
+  always_comb begin
+    named_retires = 1'b0;
+    for (int k = 0; k < LD_RETIRE_W; k++) begin
+      if (k < int'(ld_retire_cnt_i) &&
+          lq_rob_id[(int'(lq_head) + k) % LQ_DEPTH] == replay_rob_id_o) begin
+        named_retires = 1'b1;
+      end
+    end
+  end
+
   // Properties keep their hand layout because the formatter splits $past()
   // and $stable() calls across lines.
   // verilog_format: off
@@ -360,6 +395,14 @@ module tb_protocol_checker
   // ===========================================================================
   // ROB head, atomics and registers
   // ===========================================================================
+
+  // The interface gives no bound on the flush that follows a request, so
+  // only the retirement of the named load is checked
+  a_named_not_retired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   replay_valid_o |-> !named_retires)
+  else tb_error($sformatf("testbench: ROB retires rob %0d in the cycle of its replay request",
+                          replay_rob_id_o));
 
   a_no_busy_head_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

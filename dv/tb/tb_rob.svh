@@ -33,6 +33,8 @@ class tb_rob;
   logic          [2:0] ld_retire_next;
   logic          [1:0] st_retire_next;
   int unsigned         retire_cur;
+  tb_retire_plan_t     plan_next;
+  tb_retire_plan_t     plan_cur;
   bit                  heads_known;
   lq_ptr_t             exp_lq_head;
   sq_ptr_t             exp_sq_head;
@@ -51,6 +53,7 @@ class tb_rob;
   longint              wrapped_ids;
   int unsigned         flush_count       [5];
   int unsigned         replay_requests;
+  int unsigned         held_retires;
   int unsigned         traps;
   int unsigned         writebacks;
   int unsigned         store_completions;
@@ -77,6 +80,8 @@ class tb_rob;
     ld_retire_next    = '0;
     st_retire_next    = '0;
     retire_cur        = 0;
+    plan_next         = '0;
+    plan_cur          = '0;
     heads_known       = 1'b0;
     interrupt_pending = 1'b0;
     last_retire_cycle = tb_cycle;
@@ -304,6 +309,7 @@ class tb_rob;
     q[0].completed = 1'b1;
   endfunction
 
+  // A request for a load that the flush of this cycle killed is ignored
   function void request_replay(rob_id_t id);
     int idx;
     replay_requests++;
@@ -318,6 +324,22 @@ class tb_rob;
     if (!q[idx].replay_pending) begin
       q[idx].replay_pending = 1'b1;
       q[idx].replay_cycle   = tb_cycle + longint'(rng.range(1, cfg.replay_delay_max));
+    end
+  endfunction
+
+  // The named load and everything younger stay, and the counts that reached
+  // the LSU are checked against what is left in apply_retire
+  function void hold_named(rob_id_t id);
+    int idx;
+    idx = find(id);
+    if (idx < 0) begin
+      tb_error($sformatf("replay request names rob %0d, which is not in flight", id));
+      return;
+    end
+    if (idx < int'(retire_cur)) begin
+      if (tb_trace) $display("TRACE %0d: retirement held at %s", tb_cycle, describe(idx));
+      retire_cur = idx;
+      held_retires++;
     end
   endfunction
 
@@ -435,6 +457,7 @@ class tb_rob;
     end
     if (s.head_cmpl_valid) head_complete(s.head_cmpl, d.rob_head_id);
     check_barriers();
+    if (s.replay_valid) hold_named(s.replay_rob_id);
     apply_retire(d.ld_retire_cnt, d.st_retire_cnt);
     if (d.flush_valid) begin
       if (d.flush_rob_id == d.rob_head_id) ref_model.head_flushed();
@@ -516,6 +539,7 @@ class tb_rob;
     loads           = 0;
     stores          = 0;
     retire_next     = 0;
+    plan_next       = '0;
     if (!rng.chance(cfg.retire_stall_pct)) begin
       for (int i = 0; i < limit && retire_next < 8; i++) begin
         tb_rob_entry_t e;
@@ -523,6 +547,10 @@ class tb_rob;
         if (!e.completed || e.replay_pending || e.wrong_path || e.exc) break;
         if (holds_lq(e) && loads == LD_RETIRE_W) break;
         if (holds_sq(e) && stores == ST_RETIRE_W) break;
+        if (holds_lq(e)) begin
+          plan_next.ld_rob_id[loads] = e.rob_id;
+          plan_next.st_before[loads] = 2'(stores);
+        end
         if (holds_lq(e)) loads++;
         if (holds_sq(e)) stores++;
         retire_next++;
@@ -540,6 +568,7 @@ class tb_rob;
     d.flush_valid   = flush_next;
     d.flush_rob_id  = flush_next_id;
     retire_cur      = retire_next;
+    plan_cur        = plan_next;
     flush_cur_kind  = flush_next_kind;
   endfunction
 

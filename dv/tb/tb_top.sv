@@ -14,6 +14,8 @@ module tb_top
 
   logic              clk_i;
   tb_drive_t         drive;
+  tb_retire_plan_t   retire_plan;
+  tb_drive_t         rob_drive;
   wire   tb_sample_t sample;
   tb_tlb_view_t      tlb_view;
   tb_tests           tests;
@@ -32,6 +34,9 @@ module tb_top
 
   // The ROB holds back a flush of its head while head_busy_o is high
   assign flush_valid = drive.flush_valid && !(sample.head_busy && drive.flush_rob_id == drive.rob_head_id);
+
+  // The ROB holds back a load named by the replay request of this cycle
+  assign rob_drive = tb_hold_named(drive, retire_plan, sample.replay_valid, sample.replay_rob_id);
 
   hw_lsu #(
       .MemModel(MemModel)
@@ -64,8 +69,8 @@ module tb_top
       .head_cmpl_valid_o  (sample.head_cmpl_valid),
       .head_cmpl_o        (sample.head_cmpl),
       .rob_head_id_i      (drive.rob_head_id),
-      .ld_retire_cnt_i    (drive.ld_retire_cnt),
-      .st_retire_cnt_i    (drive.st_retire_cnt),
+      .ld_retire_cnt_i    (rob_drive.ld_retire_cnt),
+      .st_retire_cnt_i    (rob_drive.st_retire_cnt),
       .flush_valid_i      (flush_valid),
       .flush_rob_id_i     (drive.flush_rob_id),
       .replay_valid_o     (sample.replay_valid),
@@ -143,10 +148,12 @@ module tb_top
       .head_cmpl_valid_o (sample.head_cmpl_valid),
       .head_cmpl_o       (sample.head_cmpl),
       .rob_head_id_i     (drive.rob_head_id),
+      .ld_retire_cnt_i   (rob_drive.ld_retire_cnt),
       .flush_valid_i     (flush_valid),
       .flush_rob_id_i    (drive.flush_rob_id),
       .flush_request_i   (drive.flush_valid),
       .replay_valid_o    (sample.replay_valid),
+      .replay_rob_id_o   (sample.replay_rob_id),
       .head_busy_o       (sample.head_busy),
       .dtlb_req_valid_o  (sample.dtlb_req_valid),
       .dtlb_req_o        (sample.dtlb_req),
@@ -177,8 +184,9 @@ module tb_top
     if (tests != null && tests.env != null) begin
       tb_drive_t next;
       tests.env.step(sample, u_sys.rst_ni, next);
-      drive    <= next;
-      tlb_view <= tests.env.dtlb.view();
+      drive       <= next;
+      retire_plan <= tests.env.rob.plan_cur;
+      tlb_view    <= tests.env.dtlb.view();
     end
   end
 
@@ -186,6 +194,7 @@ module tb_top
   // initialization starts low gives the flops no edge to reset on
   initial begin
     drive        = '0;
+    retire_plan  = '0;
     tlb_view     = '0;
     u_sys.rst_ni = 1'b1;
     #0.1ns;

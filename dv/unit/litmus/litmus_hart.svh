@@ -55,6 +55,8 @@ class litmus_hart;
   logic [2:0]   ld_retire_next;
   logic [1:0]   st_retire_next;
   int unsigned  retire_cur;
+  tb_retire_plan_t plan_next;
+  tb_retire_plan_t plan_cur;
 
   // Dispatch group on the port
   logic [DISP_WIDTH-1:0] group_valid;
@@ -100,6 +102,8 @@ class litmus_hart;
     ld_retire_next = '0;
     st_retire_next = '0;
     retire_cur  = 0;
+    plan_next   = '0;
+    plan_cur    = '0;
     group_valid = '0;
     for (int p = 0; p < LD_PIPES; p++) ld_valid[p] = 1'b0;
     for (int p = 0; p < ST_PIPES; p++) begin
@@ -336,6 +340,16 @@ class litmus_hart;
     end
     if (s.head_cmpl_valid) head_completion(s.head_cmpl);
 
+    // A named load and everything younger stay until the flush
+    if (s.replay_valid) begin
+      idx = find(s.replay_rob_id);
+      if (idx < 0) begin
+        tb_error($sformatf("hart %0d: replay request names rob %0d, which is not in flight", id,
+                           s.replay_rob_id));
+      end else if (idx < int'(retire_cur)) begin
+        retire_cur = idx;
+      end
+    end
     apply_retire(d.ld_retire_cnt, d.st_retire_cnt);
     if (d.flush_valid) apply_flush(d.flush_rob_id);
 
@@ -388,11 +402,16 @@ class litmus_hart;
     loads       = 0;
     stores      = 0;
     retire_next = 0;
+    plan_next   = '0;
     if (!rng.chance(retire_stall_pct)) begin
       for (int i = 0; i < limit; i++) begin
         if (!q[i].completed || q[i].replay_pending) break;
         if (holds_lq(q[i]) && loads == LD_RETIRE_W) break;
         if (holds_sq(q[i]) && stores == ST_RETIRE_W) break;
+        if (holds_lq(q[i])) begin
+          plan_next.ld_rob_id[loads] = q[i].rob_id;
+          plan_next.st_before[loads] = 2'(stores);
+        end
         if (holds_lq(q[i])) loads++;
         if (holds_sq(q[i])) stores++;
         retire_next++;
@@ -601,6 +620,7 @@ class litmus_hart;
     d.flush_valid   = flush_next;
     d.flush_rob_id  = flush_next_id;
     retire_cur      = retire_next;
+    plan_cur        = plan_next;
     d.disp_valid    = group_valid;
     for (int i = 0; i < DISP_WIDTH; i++) d.disp_slot[i] = group_valid[i] ? group_slots[i] : '0;
     for (int p = 0; p < LD_PIPES; p++) begin

@@ -18,6 +18,8 @@ module tb_litmus
   bit                                              running;
   litmus_bench                                     bench;
   tb_drive_t          [LITMUS_HARTS-1:0]           drive;
+  tb_retire_plan_t    [LITMUS_HARTS-1:0]           retire_plan;
+  tb_drive_t          [LITMUS_HARTS-1:0]           rob_drive;
   wire tb_sample_t    [LITMUS_HARTS-1:0]           sample;
   logic               [LITMUS_HARTS-1:0]           flush_valid;
   tb_tlb_view_t       [LITMUS_HARTS-1:0]           tlb_view;
@@ -35,6 +37,10 @@ module tb_litmus
     // The ROB holds back a flush of its head while head_busy_o is high
     assign flush_valid[h] = drive[h].flush_valid &&
         !(sample[h].head_busy && drive[h].flush_rob_id == drive[h].rob_head_id);
+
+    // The ROB holds back a load named by the replay request of this cycle
+    assign rob_drive[h] = tb_hold_named(drive[h], retire_plan[h], sample[h].replay_valid,
+                                        sample[h].replay_rob_id);
 
     hw_lsu #(
         .MemModel(MemModel)
@@ -67,8 +73,8 @@ module tb_litmus
         .head_cmpl_valid_o  (sample[h].head_cmpl_valid),
         .head_cmpl_o        (sample[h].head_cmpl),
         .rob_head_id_i      (drive[h].rob_head_id),
-        .ld_retire_cnt_i    (drive[h].ld_retire_cnt),
-        .st_retire_cnt_i    (drive[h].st_retire_cnt),
+        .ld_retire_cnt_i    (rob_drive[h].ld_retire_cnt),
+        .st_retire_cnt_i    (rob_drive[h].st_retire_cnt),
         .flush_valid_i      (flush_valid[h]),
         .flush_rob_id_i     (drive[h].flush_rob_id),
         .replay_valid_o     (sample[h].replay_valid),
@@ -140,10 +146,12 @@ module tb_litmus
         .head_cmpl_valid_o (sample[h].head_cmpl_valid),
         .head_cmpl_o       (sample[h].head_cmpl),
         .rob_head_id_i     (drive[h].rob_head_id),
+        .ld_retire_cnt_i   (rob_drive[h].ld_retire_cnt),
         .flush_valid_i     (flush_valid[h]),
         .flush_rob_id_i    (drive[h].flush_rob_id),
         .flush_request_i   (drive[h].flush_valid),
         .replay_valid_o    (sample[h].replay_valid),
+        .replay_rob_id_o   (sample[h].replay_rob_id),
         .head_busy_o       (sample[h].head_busy),
         .dtlb_req_valid_o  (sample[h].dtlb_req_valid),
         .dtlb_req_o        (sample[h].dtlb_req),
@@ -175,11 +183,12 @@ module tb_litmus
     if (running) begin
       tb_drive_t [LITMUS_HARTS-1:0] applied;
       tb_drive_t [LITMUS_HARTS-1:0] next;
-      applied = drive;
+      applied = rob_drive;
       for (int h = 0; h < LITMUS_HARTS; h++) applied[h].flush_valid = flush_valid[h];
       bench.step(sample, applied, next);
       drive <= next;
       for (int h = 0; h < LITMUS_HARTS; h++) begin
+        retire_plan[h] <= bench.harts[h].plan_cur;
         tlb_miss[h] <= bench.harts[h].tlb_miss;
         tlb_view[h] <= bench.harts[h].tlb_view;
       end
@@ -195,6 +204,7 @@ module tb_litmus
     string variant;
     string verdict;
     drive    = '0;
+    retire_plan = '0;
     tlb_miss = '0;
     for (int h = 0; h < LITMUS_HARTS; h++) tlb_view[h] = '0;
     rst_ni   = 1'b0;
