@@ -428,13 +428,18 @@ Microarchitecture Specification*.
      - The interface rule that the ROB flushes a named load before it
        retires it can only be met by a path from ``replay_valid_o`` into
        ``ld_retire_cnt_i`` in the same cycle. The *Interface
-       Specification*, section "ROB", should state that a load named in a
-       cycle is not counted by ``ld_retire_cnt_i`` of that cycle, and the
-       testbench ROB should hold it back. The testbench ROB fixes its
-       retire count a cycle ahead and drops a request for a retired load,
-       so no test can show the lost report yet.
-     - ``dv test s2_inval_window`` counts the expected loads that the
-       testbench ROB retires in the request cycle, and checks only the port
+       Specification*, section "ROB", now states that a load named in a
+       cycle is not counted by ``ld_retire_cnt_i`` of that cycle. The
+       testbench ROB cuts its retire counts in the request cycle at the
+       named load and reports a request for a load that is not in flight.
+       The protocol checker asserts that no load is retired in the cycle in
+       which it is named. The interface gives no bound on the flush that
+       follows a request, so that flush is not checked by an assertion. No
+       RTL change.
+     - ``dv test s2_inval_window``, whose write cases name X in the cycle in
+       which the ROB would retire it and check that the ROB holds X, that
+       the flush from X kills M and Y, and that M and Y retire with the new
+       values in RVTSO
    * - S2-2
      - The table of inputs shown to S2 without their kill omits the split
        load half of pipe 0 (``l2_half_o``), which enters the marked-load
@@ -444,6 +449,7 @@ Microarchitecture Specification*.
        a split load runs at the ROB head, so a flush that kills its half
        kills every candidate.
      - Low
-     - Add a row for the split load half in L2 of pipe 0, shown before the
-       kill of L2, to the table in Section "Violations and recovery".
+     - The row for the split load half in L2 of pipe 0, shown before the
+       kill of L2, is added to the table of S2 inputs in Section
+       "Violations and recovery". Documentation only, with no RTL change.
      - ``dv test split_load_marks``

@@ -434,6 +434,10 @@ class tb_review_tests extends tb_test_base;
     idx = env.rob.find_prog(w.prog);
     if (idx < 0) return;
 
+    // A load that the ROB held back at the edge for a replay request is
+    // still in the queue past the retire count
+    if (w.retired && idx >= int'(env.rob.retire_cur)) w.retired = 1'b0;
+
     // A write of another hart can still land ahead of the retirement
     if (w.retired) begin
       if (w.normalize && idx < int'(env.rob.retire_cur)) env.rob.q[idx].wb_data = arch_value(idx);

@@ -175,13 +175,21 @@ class tb_s2_review_tests extends tb_review_tests;
   // them. The expected request in T + 1 is found from the ports of cycle T:
   // RVTSO names the oldest written-back load of the line that is neither at
   // the ROB head nor retired in T, and RVWMO makes no request because no
-  // older load executes after the invalidation.
+  // older load executes after the invalidation. A named load that the ROB
+  // meant to retire in T + 1 must be held and flushed.
+  //
+  // The write cases change the data of the last load Y with the invalidation
+  // and then the flag read by the held load M, so Y and M are checked at
+  // retirement by the reference model. In RVTSO the flush from the named load
+  // X must take Y and M with it. RVWMO lets Y keep its old data, because M
+  // reads another doubleword.
 
   typedef struct {
     int unsigned loads;
     int          gap;
     bit          retire;
     bit          wrap;
+    bit          write;
   } window_case_t;
 
   task automatic s2_inval_window();
@@ -190,21 +198,23 @@ class tb_s2_review_tests extends tb_review_tests;
     int           gap_prog   [$];
     int           lq_count;
     int           squashes;
-    int           retired_named;
+    int           held;
     directed_cfg();
     build_env();
     env.prog.map_data_pages(env.pt, 4, 0);
 
     // Four retire, two retire ahead of a held load, none retire with a
-    // candidate at the ROB head, two entries only, and the first two again
-    // with the LQ head at index 62
-    cases.push_back('{loads: 6, gap: -1, retire: 1, wrap: 0});
-    cases.push_back('{loads: 5, gap: 2, retire: 1, wrap: 0});
-    cases.push_back('{loads: 4, gap: -1, retire: 0, wrap: 0});
-    cases.push_back('{loads: 2, gap: -1, retire: 0, wrap: 0});
-    cases.push_back('{loads: 2, gap: -1, retire: 1, wrap: 0});
-    cases.push_back('{loads: 6, gap: -1, retire: 1, wrap: 1});
-    cases.push_back('{loads: 5, gap: 1, retire: 1, wrap: 1});
+    // candidate at the ROB head, two entries only, the first two again with
+    // the LQ head at index 62, and four retire ahead of X, M and Y
+    cases.push_back('{loads: 6, gap: -1, retire: 1, wrap: 0, write: 0});
+    cases.push_back('{loads: 5, gap: 2, retire: 1, wrap: 0, write: 0});
+    cases.push_back('{loads: 4, gap: -1, retire: 0, wrap: 0, write: 0});
+    cases.push_back('{loads: 2, gap: -1, retire: 0, wrap: 0, write: 0});
+    cases.push_back('{loads: 2, gap: -1, retire: 1, wrap: 0, write: 0});
+    cases.push_back('{loads: 6, gap: -1, retire: 1, wrap: 1, write: 0});
+    cases.push_back('{loads: 5, gap: 1, retire: 1, wrap: 1, write: 0});
+    cases.push_back('{loads: 6, gap: 5, retire: 1, wrap: 0, write: 1});
+    cases.push_back('{loads: 6, gap: 5, retire: 1, wrap: 1, write: 1});
     lq_count = 0;
     foreach (cases[c]) begin
       vaddr_t x;
@@ -233,23 +243,37 @@ class tb_s2_review_tests extends tb_review_tests;
     end
     start();
 
-    squashes      = 0;
-    retired_named = 0;
+    squashes = 0;
+    held     = 0;
     foreach (cases[c]) begin
-      int          progs[$];
-      int          last;
-      int          expected;
-      rob_id_t     expected_id;
-      int          retiring;
-      longint      t;
-      rob_id_t     named;
-      rob_id_t     head;
-      string       what;
+      int             progs[$];
+      int             last;
+      int             expected;
+      rob_id_t        expected_id;
+      int             retiring;
+      bit             planned;
+      longint         t;
+      rob_id_t        named;
+      rob_id_t        head;
+      vaddr_t         y_va;
+      vaddr_t         m_va;
+      xdata_t         y_old;
+      xdata_t         y_new;
+      xdata_t         m_new;
+      rob_id_t        m_id;
+      rob_id_t        y_id;
+      bit             m_killed;
+      bit             y_killed;
+      tb_review_watch x_watch;
+      tb_review_watch y_watch;
+      tb_review_watch m_watch;
+      string          what;
       if (too_many_errors()) break;
       progs = line_progs[c];
       last  = progs[progs.size()-1];
-      what  = $sformatf("case %0d: %0d loads, gap %0d, retire %0b, wrap %0b", c,
-                        cases[c].loads, cases[c].gap, cases[c].retire, cases[c].wrap);
+      what  = $sformatf("case %0d: %0d loads, gap %0d, retire %0b, wrap %0b, write %0b", c,
+                        cases[c].loads, cases[c].gap, cases[c].retire, cases[c].wrap,
+                        cases[c].write);
 
       // Everything before the case retires, then the case's loads wait
       env.disp.stop_at = progs[0];
@@ -264,13 +288,28 @@ class tb_s2_review_tests extends tb_review_tests;
                            lq_of(progs[0])));
       end
 
+      // Y keeps its old data in RVWMO, so only there is it normalized
+      y_va = env.prog.page_va(1) + vaddr_t'(c * 64) + vaddr_t'(8 * progs.size()) - 64'd8;
+      m_va = env.prog.page_va(2) + vaddr_t'(c * 64);
+      if (cases[c].write) begin
+        x_watch = watch(progs[progs.size()-2], 0);
+        y_watch = watch(last, mem_model == MM_RVWMO);
+        m_watch = watch(gap_prog[c], 0);
+        m_id    = rob_id_of(gap_prog[c]);
+        y_id    = rob_id_of(last);
+        y_old   = memory_dword(y_va);
+        y_new   = 64'h5959_0000_0000_0000 + 64'(c);
+        m_new   = 64'h4d4d_0000_0000_0000 + 64'(c);
+      end
+
       // Retirement and the invalidation both reach the LSU in cycle t
       t = tb_cycle + 2;
       if (cases[c].retire) cfg.retire_stall_pct = 0;
-      invalidate_line(env.prog.page_va(1) + vaddr_t'(c * 64));
+      if (cases[c].write) external_write(y_va, y_new);
+      else invalidate_line(env.prog.page_va(1) + vaddr_t'(c * 64));
       tick_until(t - 1);
-      retiring = int'(env.rob.ld_retire_next);
-      head     = env.rob.head_id;
+      retiring    = int'(env.rob.ld_retire_next);
+      head        = env.rob.head_id;
       expected    = -1;
       expected_id = '0;
       foreach (progs[i]) begin
@@ -290,11 +329,35 @@ class tb_s2_review_tests extends tb_review_tests;
       if (cases[c].retire && retiring == 0) begin
         tb_error($sformatf("%s: no load retired in cycle %0d, case not exercised", what, t));
       end
-      // The testbench ROB fixes its retire count a cycle ahead, so it can
-      // retire the named load in the cycle of the request
-      tick_until(t + 1);
-      if (expected >= 0 && env.rob.find_prog(expected) < 0) retired_named++;
-      tick_until(t + 2);
+
+      // The ROB means to retire the expected load in t + 1, unless it is named
+      planned = 1'b0;
+      for (int k = 0; k < int'(env.rob.ld_retire_next); k++) begin
+        if (expected >= 0 && env.rob.plan_cur.ld_rob_id[k] == expected_id) planned = 1'b1;
+      end
+      if (cases[c].write && !planned) begin
+        tb_error($sformatf("%s: load X is not retired in cycle %0d, case not exercised", what,
+                           t + 1));
+      end
+      // Watch the flushes that follow, and write the flag after the data
+      m_killed = 1'b0;
+      y_killed = 1'b0;
+      for (longint cycle = t + 1; cycle <= t + 8; cycle++) begin
+        tick_until(cycle);
+        if (cycle == t + 1 && mem_model == MM_RVTSO && expected >= 0) begin
+          if (env.rob.find_prog(expected) < 0) begin
+            tb_error($sformatf("%s: named rob %0d retired in the cycle of its request", what,
+                               expected_id));
+          end else if (planned) begin
+            held++;
+          end
+        end
+        if (cases[c].write && env.last_drive.flush_valid) begin
+          m_killed |= tb_killed(m_id, env.last_drive.flush_rob_id, env.last_drive.rob_head_id);
+          y_killed |= tb_killed(y_id, env.last_drive.flush_rob_id, env.last_drive.rob_head_id);
+        end
+        if (cycle == t + 2 && cases[c].write) external_write(m_va, m_new);
+      end
       if (mem_model == MM_RVTSO && expected >= 0) begin
         if (!request_in(t + 1, named)) begin
           tb_error($sformatf("%s: no replay request in cycle %0d", what, t + 1));
@@ -308,16 +371,38 @@ class tb_s2_review_tests extends tb_review_tests;
         tb_error($sformatf("%s: replay request in cycle %0d for rob %0d, none expected", what,
                            t + 1, named));
       end
+      if (cases[c].write && mem_model == MM_RVTSO && !(m_killed && y_killed)) begin
+        tb_error($sformatf("%s: RVTSO: no flush killed M (rob %0d) and Y (rob %0d)", what, m_id,
+                           y_id));
+      end
+
       cfg.retire_stall_pct = 0;
       if (gap_prog[c] >= 0) begin
         released[gap_prog[c]] = 1'b1;
         void'(release_issue(gap_prog[c], tb_cycle + 2));
       end
       finish_round(what, 600);
+      if (!cases[c].write) continue;
+      if (retired_ok(m_watch, "load M") && m_watch.value != m_new) begin
+        tb_error($sformatf("%s: M retired %h, expected the new flag %h", what, m_watch.value,
+                           m_new));
+      end
+      if (!retired_ok(y_watch, "load Y") || !retired_ok(x_watch, "load X")) continue;
+      if (mem_model == MM_RVTSO && y_watch.value != y_new) begin
+        tb_error($sformatf("%s: RVTSO: Y retired %h after the new flag, expected %h", what,
+                           y_watch.value, y_new));
+      end else if (y_watch.value != y_new && y_watch.value != y_old) begin
+        tb_error($sformatf("%s: Y retired %h, neither old %h nor new %h", what, y_watch.value,
+                           y_old, y_new));
+      end
+      if (mem_model == MM_RVTSO && x_watch.instances < 2) begin
+        tb_error($sformatf("%s: RVTSO: X wrote back %0d times, not run again after the flush",
+                           what, x_watch.instances));
+      end
     end
     finish_program();
-    tb_info($sformatf("%0d cases, %0d invalidation squashes, %0d expected loads retired in the request cycle",
-                      cases.size(), squashes, retired_named));
+    tb_info($sformatf("%0d cases, %0d invalidation squashes, %0d held at retirement",
+                      cases.size(), squashes, held));
   endtask
 
 endclass
