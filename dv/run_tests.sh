@@ -12,6 +12,7 @@ builds=("$@")
 jobs=${JOBS:-$(nproc)}
 timeout_s=${TEST_TIMEOUT:-600}
 logs=$build_dir/logs
+coverage=$build_dir/coverage
 mkdir -p "$logs"
 
 # One simulation, its verdict taken from the PASS line of its log. The time
@@ -19,10 +20,12 @@ mkdir -p "$logs"
 # a run that hangs asleep, so that a loaded machine does not fail a test.
 # A name unit/test runs the unit testbench of that unit
 # A name test.N runs test again under the seed of its own line
+# A model built with coverage writes its counts to one data file per test
 run_one() {
   local build=$1 name=$2 seed=$3
   shift 3
   local log=$logs/${name//\//.}.${build}.log
+  local data=$coverage/$build/${name//\//.}.dat
   local binary=$build_dir/$build/Vtb test=$name
   if [[ "$test" =~ ^(.+)\.[0-9]+$ ]]; then
     test=${BASH_REMATCH[1]}
@@ -32,7 +35,10 @@ run_one() {
     test=${test#*/}
   fi
   local start=$SECONDS
-  (ulimit -t "$timeout_s"; timeout $((3 * timeout_s)) "$binary" +TEST="$test" +SEED="$seed" "$@") > "$log" 2>&1
+  mkdir -p "$coverage/$build"
+  rm -f "$data"
+  (ulimit -t "$timeout_s"; timeout $((3 * timeout_s)) "$binary" +TEST="$test" +SEED="$seed" \
+    +verilator+coverage+file+"$data" "$@") > "$log" 2>&1
   local rc=$?
   local verdict=FAIL
   if [ $rc -eq 0 ] && grep -q "^PASS $test $build" "$log"; then
@@ -42,7 +48,7 @@ run_one() {
   return 0
 }
 export -f run_one
-export build_dir logs timeout_s
+export build_dir logs coverage timeout_s
 
 jobs_file=$logs/jobs
 : > "$jobs_file"
