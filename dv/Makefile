@@ -15,8 +15,16 @@ RTL_LIST  := $(ROOT)/rtl/hw_lsu.f
 RTL_FILES := $(addprefix $(ROOT)/,$(shell grep -v '^+' $(RTL_LIST)))
 RTL_WAIVE := $(wildcard $(ROOT)/rtl/*.vlt)
 
-TB_FILES  := tb/tb_pkg.sv tests/tb_test_pkg.sv tb/tb_sys_if.sv tb/tb_protocol_checker.sv \
-             tb/tb_cover.sv tb/tb_top.sv
+# Every model counts line, branch and cover property coverage, so that one
+# regression gives both the test results and the coverage. The counters keep
+# Verilator from splitting a few combinational blocks, which it reports as
+# UNOPTFLAT. An empty COVERAGE_FLAGS in the environment builds a model without
+# coverage and without the bound cover points, as the mutant runs do.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user -Wno-UNOPTFLAT
+
+COVER_FILE := $(if $(COVERAGE_FLAGS),tb/tb_cover.sv)
+TB_FILES   := tb/tb_pkg.sv tests/tb_test_pkg.sv tb/tb_sys_if.sv tb/tb_protocol_checker.sv \
+              $(COVER_FILE) tb/tb_top.sv
 TB_DEPS   := $(TB_FILES) $(wildcard tb/*.svh tests/*.svh)
 
 # The generated C++ is large, so it is compiled without optimization, and
@@ -28,13 +36,6 @@ CLANG     := $(firstword $(foreach c,clang++ clang++-19 clang++-14,$(shell comma
 CXX_FLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
              $(if $(CLANG),CXX=$(CLANG) CFG_CXXFLAGS_COROUTINES=-std=c++20 \
              CFG_CXXFLAGS_PCH='-c -x c++-header -fpch-instantiate-templates')
-
-# Every model counts line, branch and cover property coverage, so that one
-# regression gives both the test results and the coverage. The counters keep
-# Verilator from splitting a few combinational blocks, which it reports as
-# UNOPTFLAT. An empty COVERAGE_FLAGS in the environment builds a model without
-# coverage, as the mutant runs do.
-COVERAGE_FLAGS ?= --coverage-line --coverage-user -Wno-UNOPTFLAT
 
 # Random initial values are used only where a test asks for them. Output
 # groups are off because a group joins many generated files, and one changed
