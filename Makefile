@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration, mutants and models
+# Makefile : lint, test, coverage, elaboration, mutants and models
 # =============================================================================
 
 BUILD_DIR ?= build
@@ -8,7 +8,7 @@ FILELIST  := rtl/hw_lsu.f
 export TMPDIR ?= /tmp
 
 
-.PHONY: all lint test build elab mutants model synth clean
+.PHONY: all lint test build build-models build-plain coverage coverage-report elab mutants model synth clean
 
 all: lint test elab
 
@@ -31,11 +31,31 @@ lint-slang-%:
 # Tests
 # -----------------------------------------------------------------------------
 
-build:
+# The test models count coverage, and the mutants start from models without it
+PLAIN_DIR := $(abspath $(BUILD_DIR))/dv_plain
+PLAIN     := $(foreach b,$(BUILDS),$(PLAIN_DIR)/$(b)/Vtb)
+
+build: build-models build-plain
+
+build-models:
 	$(MAKE) -C dv build BUILD_DIR=$(abspath $(BUILD_DIR))/dv
+
+build-plain:
+	$(MAKE) -C dv $(PLAIN) BUILD_DIR=$(PLAIN_DIR) COVERAGE_FLAGS=
 
 test:
 	$(MAKE) -C dv test BUILD_DIR=$(abspath $(BUILD_DIR))/dv
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+
+# The report reads the data files of the last regression
+coverage: test
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@scripts/coverage.sh $(BUILD_DIR)/dv $(BUILD_DIR)/coverage $(BUILDS)
 
 # -----------------------------------------------------------------------------
 # Elaboration checks
@@ -50,10 +70,11 @@ elab-%:
 # Mutants
 # -----------------------------------------------------------------------------
 
-# Each mutant starts from the objects of the product model of its build
-mutants:
-	$(MAKE) -C dv $(foreach b,$(BUILDS),$(abspath $(BUILD_DIR))/dv/$(b)/Vtb) BUILD_DIR=$(abspath $(BUILD_DIR))/dv
-	scripts/mutants.sh run $(BUILD_DIR)/mutants $(BUILD_DIR)/dv
+# Each mutant starts from the objects of the product model of its build,
+# built without coverage. The empty COVERAGE_FLAGS reaches the mutant builds
+# through the environment, so that their generated files match that model's.
+mutants: build-plain
+	COVERAGE_FLAGS= scripts/mutants.sh run $(BUILD_DIR)/mutants $(PLAIN_DIR)
 
 # -----------------------------------------------------------------------------
 # Synthesis and pre-placement timing of both builds, outside CI

@@ -95,31 +95,44 @@ and the Murphi models are described in `doc/model.rst`.
 ## Build and test
 
 The test command is `make test`. Continuous integration runs `.ci/run`, which
-starts `make lint` and `make elab` beside `make build`. When the models are
-built, `make test` and `make mutants` run side by side on the same cores. The
-run fails if any target fails, and it prints the elapsed time of each target
-at the end.
+installs missing tools from Debian where a package exists and starts
+`make lint`, `make elab` and `make formal` beside the model builds. The
+mutants start when the models without coverage are built, and `make test`
+starts when the test models are built. The coverage report is made from the
+data of that regression. The run fails if any target fails or a tool is
+missing, and it prints the elapsed time of each target at the end.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make build` | the top-level, unit and litmus testbench models of both builds, all compiled under one make job server |
 | `make test` | every top-level, unit and litmus test on both builds under Verilator with assertions, ending with one `N passed, N failed` line |
+| `make coverage` | `make test`, then line, branch and cover point coverage of the RTL per unit and per build, exclusions with reasons in `dv/coverage_exclusions.txt`, report in `build/coverage/report.txt` |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/ci_units.txt`, each built in its own copy of the RTL and run on its catching test |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
 | `make -C dv/tests/cases check` | rebuilds the test programs, reruns them on Spike and compares the traces with the committed ones (outside CI) |
 
+Every test model is built with Verilator line, branch and user coverage, and
+each test writes its own data file. `make coverage` merges the files of each
+build with `verilator_coverage` and fails below 90% of the line or branch
+points of `rtl/`, on a missing data file, unit or report section, on a line
+it cannot parse and on an exclusion that matches no point. The test plan
+cover points are bound into every LSU instance by `dv/tb/tb_cover.sv`, and
+the report lists each of them as hit or not hit. `make coverage-report`
+makes the report from the data of the last `make test`.
+
 The simulation models are compiled with clang where it is installed, because
 it compiles the generated C++ in about two thirds of the time that g++ takes.
 `.ci/run` installs the Debian package clang when no clang is found. Verilator
 writes each model into a staging folder, and only the files whose text
 changed are copied into the model folder. A mutant copy starts from the
-objects of the product model of its build, so only the generated files that
-its fault changes are compiled again. The time limit of a simulation is 600 s
-of processor time, with a wall-clock limit three times longer, so that a
-loaded machine does not fail a test.
+objects of the product model of its build, which is built without coverage
+in `build/dv_plain`, so only the generated files that its fault changes are
+compiled again. The time limit of a simulation is 600 s of processor time,
+with a wall-clock limit three times longer, so that a loaded machine does not
+fail a test.
 
 ## Measured results
 
