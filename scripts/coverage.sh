@@ -148,9 +148,12 @@ for build in "${builds[@]}"; do
       for (point in hits) {
         split(point, p, SUBSEP)
         kind = (p[1] == "v_line") ? "line" : "branch"
+        # An exclusion names a line, a line and point name, or a line, column and point name
         place = kind " " where[point]
         named = place ":" p[5]
+        exact = place ":" p[4] ":" p[5]
         if (named in excluded) place = named
+        if (exact in excluded) place = exact
         if (place in excluded) { used[place]++; dropped[kind]++; continue }
         file = p[2]
         unit = file
@@ -160,7 +163,7 @@ for build in "${builds[@]}"; do
         total[unit, kind]++
         all[kind]++
         if (hits[point] > 0) { hit[unit, kind]++; all_hit[kind]++ }
-        else unhit[++unhits] = named
+        else unhit[++unhits] = exact
       }
 
       printf "%s\n\n", build >> report
