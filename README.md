@@ -105,23 +105,19 @@ missing, and it prints the elapsed time of each target at the end.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` |
-| `make build` | the top-level, unit and litmus testbench models of both builds, all compiled under one make job server |
+| `make build` | the top-level, unit and litmus testbench models of both builds with coverage, and the top-level models without coverage that the mutants start from |
 | `make test` | every top-level, unit and litmus test on both builds under Verilator with assertions, ending with one `N passed, N failed` line |
-| `make coverage` | `make test`, then line, branch and cover point coverage of the RTL per unit and per build, exclusions with reasons in `dv/coverage_exclusions.txt`, report in `build/coverage/report.txt` |
+| `make coverage` | `make test`, then line and branch coverage of the RTL per unit and per build and the test plan cover points of `dv/tb/tb_cover.sv`, exclusions with reasons in `dv/coverage_exclusions.txt`, report in `build/coverage/report.txt` |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/ci_units.txt`, each built in its own copy of the RTL and run on its catching test |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
 | `make -C dv/tests/cases check` | rebuilds the test programs, reruns them on Spike and compares the traces with the committed ones (outside CI) |
 
-Every test model is built with Verilator line, branch and user coverage, and
-each test writes its own data file. `make coverage` merges the files of each
-build with `verilator_coverage` and fails below 90% of the line or branch
-points of `rtl/`, on a missing data file, unit or report section, on a line
-it cannot parse and on an exclusion that matches no point. The test plan
-cover points are bound into every LSU instance by `dv/tb/tb_cover.sv`, and
-the report lists each of them as hit or not hit. `make coverage-report`
-makes the report from the data of the last `make test`.
+Every test model counts Verilator line, branch and cover point coverage, so
+`make coverage` reports on the data of the same regression and fails below
+90% of the line or branch points of `rtl/`, on a missing data file or unit,
+on a line it cannot parse and on an exclusion that matches no point.
 
 The simulation models are compiled with clang where it is installed, because
 it compiles the generated C++ in about two thirds of the time that g++ takes.
