@@ -332,36 +332,41 @@ module tb_cover
     end
   end
 
-  // Flush that kills a load which forwarded and has not written back
+  // Flush that kills a load which forwarded, in L3 or in L4 before its writeback
   logic flush_forward;
 
-  always_comb begin
-    flush_forward = 1'b0;
-    for (int p = 0; p < LD_PIPES; p++) begin
-      if (u_lq.l4_i[p].valid && (u_lq.l4_i[p].fwd_valid || u_lq.l4_i[p].fwd_csb)) begin
-        flush_forward |= u_lq.flush_valid_i && rob_killed(
-            u_lq.rob_id_q[u_lq.l4_i[p].lq_ptr.idx], u_lq.flush_rob_id_i, u_lq.rob_head_id_i);
-      end
-    end
-  end
+  assign flush_forward =
+      (g_ld_pipe[0].u_ld_pipe.l3_valid_q && g_ld_pipe[0].u_ld_pipe.l3_flush
+       && g_ld_pipe[0].u_ld_pipe.l3_use_fwd)
+      || (g_ld_pipe[1].u_ld_pipe.l3_valid_q && g_ld_pipe[1].u_ld_pipe.l3_flush
+          && g_ld_pipe[1].u_ld_pipe.l3_use_fwd)
+      || (g_ld_pipe[0].u_ld_pipe.l4_q.valid && g_ld_pipe[0].u_ld_pipe.l4_flush
+          && (g_ld_pipe[0].u_ld_pipe.l4_q.fwd_valid || g_ld_pipe[0].u_ld_pipe.l4_q.fwd_csb))
+      || (g_ld_pipe[1].u_ld_pipe.l4_q.valid && g_ld_pipe[1].u_ld_pipe.l4_flush
+          && (g_ld_pipe[1].u_ld_pipe.l4_q.fwd_valid || g_ld_pipe[1].u_ld_pipe.l4_q.fwd_csb));
 
-  // Fence at the ROB head with a full SQ and a load refused for busy MSHRs
+  // Fence that waits at the ROB head for the drain with a full SQ, while the
+  // L1D holds the line writes or refuses a load for busy MSHRs. The MSHRs are
+  // not visible at the ports, so their effects stand for them.
   logic mshr_wait;
+  logic fence_full_sq;
 
   always_comb begin
-    mshr_wait = 1'b0;
+    mshr_wait = u_csb.l1d_wr_valid_o && !u_csb.l1d_wr_ready_i;
     for (int i = 0; i < LQ_DEPTH; i++) begin
       mshr_wait |= lq_live[i] && (u_lq.wait_q[i] == WAIT_MSHR) && !u_lq.owed_q[i];
     end
   end
+
+  assign fence_full_sq = u_order.lq_at_head && u_order.lq_fence && !u_order.fence_go
+                      && (u_sq.free_o == '0) && mshr_wait;
 
   `HW_COVER(c_corner_two_stores, two_stores)
   `HW_COVER(c_corner_4k_alias, alias_4k)
   `HW_COVER(c_corner_same_cycle_resolve, same_cycle_resolve)
   `HW_COVER(c_corner_flush_forward, flush_forward)
   `HW_COVER(c_corner_inval_lr_sc, u_order.inv_hits_res)
-  `HW_COVER(c_corner_fence_full_sq_mshr,
-            u_order.lq_at_head && u_order.lq_fence && (u_sq.free_o == '0) && mshr_wait)
+  `HW_COVER(c_corner_fence_full_sq_mshr, fence_full_sq)
 
   // ===========================================================================
   // Design review rows
