@@ -80,6 +80,14 @@ for build in "${builds[@]}"; do
     continue
   fi
   [ $missing -eq 0 ] || status=1
+
+  # verilator_coverage skips a line it does not know, so every line is checked here
+  bad=$(LC_ALL=C grep -HvE "^(# SystemC::Coverage-3|C '.*' [0-9]+)\$" "${files[@]}" | head -n 3 || true)
+  if [ -n "$bad" ]; then
+    echo "coverage: cannot parse:" | tee -a "$report"
+    echo "$bad" | cut -c1-200 | sed 's/^/    /' | tee -a "$report"
+    status=1
+  fi
   merged=$out_dir/$build.dat
   verilator_coverage --write "$merged" "${files[@]}" > "$out_dir/$build.merge.log" 2>&1 ||
     { echo "coverage: merge of $build failed"; tail -n 5 "$out_dir/$build.merge.log"; status=1; continue; }
