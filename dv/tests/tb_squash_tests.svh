@@ -231,7 +231,7 @@ class tb_squash_monitor;
   endfunction
 
   // The first pass of a split store searches its first doubleword only. At
-  // the ROB head its second half and then its first half pass through store
+  // the ROB head its first half and then its second half pass through store
   // pipe 0, each searching its own doubleword.
   function void store_addresses(tb_sample_t s, tb_drive_t d);
     for (int p = 0; p < ST_PIPES; p++) begin
@@ -253,7 +253,7 @@ class tb_squash_monitor;
         if (hit) begin
           tb_squash_op::pa_queue_t dws;
           dws = head.dwords();
-          address_writes[tb_cycle].push_back(head.part(dws[(head.halves == 0) ? 1 : 0]));
+          address_writes[tb_cycle].push_back(head.part(dws[head.halves]));
           address_writes[tb_cycle][$].head_half = 1'b1;
           head.halves++;
           half_writes++;
