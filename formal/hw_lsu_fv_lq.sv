@@ -4,7 +4,10 @@
 
 module hw_lsu_fv_lq
   import hw_lsu_pkg::*;
-(
+#(
+    parameter bit          CheckBound  = 1'b0,
+    parameter int unsigned RetireBound = 4
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic        [DISP_WIDTH-1:0] alloc_req_i,
@@ -291,6 +294,115 @@ module hw_lsu_fv_lq
       end else begin
         assert (tail == ref_tail_q);
         assert (count == lq_cnt_t'(ref_count));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Progress bound
+  // ===========================================================================
+
+  typedef logic [2:0] wait_cnt_t;
+
+  wait_cnt_t  [LQ_DEPTH-1:0] head_wait_q;
+  entry_vec_t                retired_q;
+  entry_vec_t                parked;
+  entry_vec_t                candidate;
+  entry_vec_t                oldest;
+  entry_vec_t                woken_q;
+  entry_vec_t                oldest_q;
+  entry_vec_t                done_at_head;
+  logic       [  LQ_IDX_W:0] entry_age    [LQ_DEPTH];
+
+  // Parked loads, replay candidates and the oldest candidate, as the LQ
+  // keeps them
+  always_comb begin
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      parked[i] = u_dut.valid_q[i] && !u_dut.done_q[i] && !u_dut.ready_q[i] && !u_dut.in_pipe_q[i];
+      candidate[i] = u_dut.valid_q[i] && u_dut.ready_q[i] && !u_dut.in_pipe_q[i] &&
+          !u_dut.done_q[i];
+      done_at_head[i] = u_dut.valid_q[i] && u_dut.done_q[i] && (head.idx == LQ_IDX_W'(i));
+    end
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      entry_age[i] = lq_age(entry_ptr(i, ref_head_q), ref_head_q);
+    end
+    for (int i = 0; i < LQ_DEPTH; i++) begin
+      oldest[i] = candidate[i];
+      for (int j = 0; j < LQ_DEPTH; j++) begin
+        if (candidate[j] && (entry_age[j] < entry_age[i])) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q <= '0;
+      retired_q   <= '0;
+      woken_q     <= '0;
+      oldest_q    <= '0;
+    end else begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (done_at_head[i] && (head_wait_q[i] != '1)) begin
+          head_wait_q[i] <= head_wait_q[i] + wait_cnt_t'(1);
+        end else if (!done_at_head[i]) begin
+          head_wait_q[i] <= '0;
+        end
+      end
+      retired_q <= '0;
+      for (int k = 0; k < LD_RETIRE_W; k++) begin
+        if (3'(k) < retire_cnt_i) begin
+          retired_q[lq_ptr_add(ref_head_q, k).idx] <= 1'b1;
+        end
+      end
+      woken_q  <= parked & u_dut.wake;
+      oldest_q <= oldest;
+    end
+  end
+
+  // The ROB retires a finished load at its head, or flushes it, by the
+  // RetireBound-th cycle (environment bound), and the pipe returns only
+  // loads that it carries (microarchitecture)
+  always_comb begin
+    if (CheckBound) begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (done_at_head[i] && (32'(head_wait_q[i]) + 1 >= RetireBound)) begin
+          assume ((retire_cnt_i != '0) || (flush_valid_i && (flush_pos_i == '0)));
+        end
+      end
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (l4_i[p].valid) begin
+          assume (u_dut.valid_q[l4_i[p].lq_ptr.idx] && u_dut.in_pipe_q[l4_i[p].lq_ptr.idx]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (CheckBound && !init_q && rst_ni) begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        // Property 5: a finished load at the ROB head leaves within
+        // RetireBound cycles, and a retired load leaves in the next cycle
+        if (done_at_head[i]) begin
+          assert (32'(head_wait_q[i]) < RetireBound);
+        end
+        if (retired_q[i]) begin
+          assert (!u_dut.valid_q[i]);
+        end
+        if (head_wait_q[i] != '0) begin
+          assert (!u_dut.valid_q[i] || done_at_head[i]);
+        end
+        // Property 5: a parked load whose wake condition holds is ready in
+        // the next cycle, and the oldest ready load is offered for replay in
+        // the next cycle
+        if (woken_q[i]) begin
+          assert (!u_dut.valid_q[i] || u_dut.ready_q[i] || u_dut.in_pipe_q[i] || u_dut.done_q[i]);
+        end
+        if (oldest_q[i]) begin
+          assert ((replay[0].valid && !replay[0].half && (replay[0].lq_ptr.idx == LQ_IDX_W'(i)))
+                  || (replay[1].valid && (replay[1].lq_ptr.idx == LQ_IDX_W'(i))));
+        end
       end
     end
   end

@@ -4,7 +4,9 @@
 
 module hw_lsu_fv_sq
   import hw_lsu_pkg::*;
-(
+#(
+    parameter bit CheckBound = 1'b0
+) (
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic       [  DISP_WIDTH-1:0] alloc_req_i,
@@ -427,6 +429,73 @@ module hw_lsu_fv_sq
           if (cmpl_valid[k] && !ref_committed_q[i] && (entry_rob(i) == cmpl_rob_id[k])) begin
             assert (u_dut.g_entry[i].u_entry.ctrl_q.reported);
           end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Progress bound
+  // ===========================================================================
+
+  // A committed store counts the cycles in which CSB slot 0 is ready, and
+  // the count stays below SQ_DEPTH while the store is in the SQ
+  typedef logic [3:0] wait_cnt_t;
+
+  wait_cnt_t  [SQ_DEPTH-1:0] drain_wait_q;
+  entry_vec_t                retired_q;
+  entry_vec_t                drained;
+
+  always_comb begin
+    drained = '0;
+    for (int r = 0; r < 2; r++) begin
+      if (r < int'(accept_cnt)) begin
+        drained[sq_ptr_add(ref_head_q, r).idx] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_wait_q <= '0;
+      retired_q    <= '0;
+    end else begin
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (!(view[i].valid && view[i].committed) || drained[i]) begin
+          drain_wait_q[i] <= '0;
+        end else if (csb_ready_i[0] && (drain_wait_q[i] != '1)) begin
+          drain_wait_q[i] <= drain_wait_q[i] + wait_cnt_t'(1);
+        end
+      end
+      retired_q <= '0;
+      for (int r = 0; r < 2; r++) begin
+        if (r < int'(retire_cnt_i)) begin
+          retired_q[sq_ptr_add(ref_cmt_q, r).idx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (CheckBound && !init_q && rst_ni) begin
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        // Property 5: a committed store leaves by its SQ_DEPTH-th ready cycle
+        if (view[i].valid && view[i].committed) begin
+          assert (32'(drain_wait_q[i]) < SQ_DEPTH);
+          // Induction strengthening: the stores ahead drain first
+          assert (32'(drain_wait_q[i]) + 32'(sq_age(
+              entry_ptr(i, ref_head_q), ref_head_q
+          )) < SQ_DEPTH);
+        end else begin
+          assert (drain_wait_q[i] == '0);
+        end
+        // Property 5: a retired store is committed, and a killed one is
+        // gone, in the next cycle
+        if (retired_q[i]) begin
+          assert (view[i].valid && view[i].committed);
+        end
+        if (flush_q && ref_killed_q[i]) begin
+          assert (!view[i].valid);
         end
       end
     end

@@ -749,6 +749,10 @@ module hw_lsu_lq
   `HW_COVER(c_fill_dropped, fill_use && (fill_wb == '0))
   `HW_COVER(c_full, count == lq_age_t'(LQ_DEPTH))
 
+  for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_assert_retire
+    `HW_ASSERT(a_retire_frees, retire[i] |=> !valid_q[i])
+  end
+
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_replay
     `HW_ASSERT(a_replay_live,
                replay_o[p].valid && !replay_o[p].half |-> in_pipe_q[replay_o[p].lq_ptr.idx]

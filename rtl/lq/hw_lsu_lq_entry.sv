@@ -484,6 +484,7 @@ module hw_lsu_lq_entry
   `HW_ASSERT_NEVER(a_retire_undone, retire_i && !(valid_q && done_q))
   `HW_ASSERT_NEVER(a_ready_busy, valid_q && ready_q && (in_pipe_q || done_q))
   `HW_ASSERT_NEVER(a_ready_reason, valid_q && ready_q && (wait_q != WAIT_NONE))
+  `HW_ASSERT(a_wake_unparks, parked && wake_i |=> !valid_q || ready_q || in_pipe_q || done_q)
   `HW_ASSERT_NEVER(a_searched_virtual, searched_q && !translated_q)
   `HW_ASSERT_NEVER(a_head_done_idle, head_done_i && !(valid_q && !done_q && (wait_q == WAIT_HEAD)))
   `HW_ASSERT_NEVER(a_mark_tso, TSO && mark_q)

@@ -88,5 +88,8 @@ module hw_lsu_lq_select
       a_replay_same,
       replay_o[0].valid && replay_o[1].valid && (replay_o[0].lq_ptr == replay_o[1].lq_ptr))
   `HW_ASSERT_NEVER(a_replay_order, replay_o[1].valid && !replay_o[0].valid)
+  `HW_ASSERT(
+      a_oldest_offered,
+      pick_valid[0] |-> replay_d[half_req_i.valid].valid && (replay_d[half_req_i.valid].lq_ptr == pick_ptr[0]))
 
 endmodule

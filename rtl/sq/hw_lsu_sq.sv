@@ -567,6 +567,11 @@ module hw_lsu_sq
   end
 
   `HW_ASSERT(a_live_window, !walk_q |-> (valid_vec == live_window))
+
+  for (genvar i = 0; i < SQ_DEPTH; i++) begin : g_assert_commit
+    `HW_ASSERT(a_commit_marks, commit_we[i] |=> view_o[i].valid && view_o[i].committed)
+    `HW_ASSERT(a_kill_frees, kill[i] |=> !view_o[i].valid)
+  end
   `HW_ASSERT_ONEHOT0(a_walk_single_edge, walk_edge)
   `HW_ASSERT_KNOWN(a_tail_known, tail_q)
 

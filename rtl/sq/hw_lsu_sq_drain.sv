@@ -216,6 +216,9 @@ module hw_lsu_sq_drain
   `HW_ASSERT_NEVER(a_accept_order, csb_accept_i[1] && !csb_accept_i[0])
   `HW_ASSERT_NEVER(a_accept_unoffered,
                    |(csb_accept_i & ~{csb_insert_o[1].valid, csb_insert_o[0].valid}))
+  `HW_ASSERT_NEVER(
+      a_committed_unoffered,
+      (committed_cnt != '0) && (head_op_i == OP_STORE) && !head_split_i && !csb_insert_o[0].valid)
   `HW_ASSERT(a_head_sel_matches, head_sel_q == decode(head_q.idx))
   `HW_ASSERT(a_cmt_sel_matches, cmt_sel_q == decode(cmt_q.idx))
   `HW_ASSERT_HANDSHAKE(a_insert_held, csb_insert_o[0].valid, csb_accept_i[0], csb_insert_o[0])
