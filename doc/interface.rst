@@ -705,22 +705,24 @@ holds, a chosen load's older stores) and compares the unit against it with
 immediate assertions. A harness reads a few internal signals where no port
 shows the state, and it names them. The proofs are listed in the table
 below, with the figures of one ``make formal`` run. It took 2 min 21 s on
-the 8-core machine with four proofs at a time, while other jobs kept the
-load average between 10 and 15, and the elaboration check before the proofs
-took 10 s.
+the 8-core machine with three proofs at a time, while other jobs kept the
+load average near 16, and the elaboration check before the proofs took
+6 s.
 
 ========== ======== =================== ============ ===== ======= ======
 Proof      Property Module              Method       Depth Result  Time
 ========== ======== =================== ============ ===== ======= ======
-fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    7 s
-lq         4        ``hw_lsu_lq``       k-induction  3     pass    52 s
-sq         4        ``hw_lsu_sq``       k-induction  3     pass    97 s
-csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    110 s
-csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    64 s
-bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    16 s
-bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    16 s
-lq_cover   4        ``hw_lsu_lq``       cover        20    pass    6 s
-sq_cover   4        ``hw_lsu_sq``       cover        24    pass    64 s
+fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    3 s
+lq         4        ``hw_lsu_lq``       k-induction  3     pass    26 s
+sq         4        ``hw_lsu_sq``       k-induction  3     pass    56 s
+sq_bound   4, 5     ``hw_lsu_sq``       k-induction  3     pass    61 s
+lq_bound   4, 5     ``hw_lsu_lq``       k-induction  3     pass    46 s
+csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    65 s
+csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    34 s
+bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    9 s
+bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    7 s
+lq_cover   4        ``hw_lsu_lq``       cover        20    pass    4 s
+sq_cover   4        ``hw_lsu_sq``       cover        24    pass    41 s
 ========== ======== =================== ============ ===== ======= ======
 
 The properties are proven in the form below.
@@ -750,6 +752,15 @@ The properties are proven in the form below.
    within the bound of Section 9.5. These tasks also prove the property 4
    assertions of the CSB harness by induction, and leave property 3 to
    the PDR tasks.
+   ``sq_bound``: a committed store is taken by the CSB within the bound of
+   Section 9.5, a store that the ROB retires is committed in the next cycle,
+   and a store that a flush kills has left the SQ in the next cycle.
+   ``lq_bound``: a finished load at the ROB head leaves the LQ within the
+   bound of Section 9.5, and a retired load leaves in the next cycle. A
+   parked load whose wake condition holds is ready in the next cycle, and
+   the oldest ready load is offered for replay in the next cycle.
+   Both tasks also prove the property 4 assertions of their harness, on
+   which their induction rests.
 
 The PDR proofs are unbounded and need no depth. The k-induction proofs
 carry extra assertions that tie the unit's state to the reference
@@ -773,6 +784,11 @@ Property Module               Assertions
 4        ``hw_lsu_sq``        ``a_live_window``
 4        ``hw_lsu_csb``       ``a_write_once``, ``a_done_unsent``
 5        ``hw_lsu_csb``       ``a_visibility``
+5        ``hw_lsu_sq``        ``a_commit_marks``, ``a_kill_frees``
+5        ``hw_lsu_sq_drain``  ``a_committed_unoffered``
+5        ``hw_lsu_lq``        ``a_retire_frees``
+5        ``hw_lsu_lq_entry``  ``a_wake_unparks``
+5        ``hw_lsu_lq_select`` ``a_oldest_offered``
 ======== ==================== ==============================================
 
 9.3 Assumptions
@@ -804,8 +820,10 @@ Section Proofs Rule
 
 The forwarding proof also assumes that the load in L2 is the load that was
 in L1 in the cycle before, with the same mask and doubleword, as the load
-pipe of the *Microarchitecture Specification* provides. The harnesses also
-assume that queue pointers name existing entries.
+pipe of the *Microarchitecture Specification* provides. In the same way
+``lq_bound`` assumes that an L4 outcome names a live load that the pipe
+carries. The harnesses also assume that queue pointers name existing
+entries.
 
 9.4 Environment bounds
 ----------------------
@@ -813,33 +831,38 @@ assume that queue pointers name existing entries.
 To keep the proofs small the environment is narrowed as in the table below.
 Each narrowing is a subset of the behaviour that Sections 3 and 4 allow.
 
-====== ================================================================
-Proofs Environment bound
-====== ================================================================
-sq     Plain stores only (no SC or AMO), no DTLB miss, no fault, no store
-       crossing a doubleword, no work at the ROB head, and a quiet
-       store-set predictor.
-lq, sq The ROB holds only the unit's operations, in program order, so ROB
-       ids follow the queue without gaps.
-csb    Four line addresses. The merge and order logic of the CSB compares
-       lines only for equality, so four lines give every relation among
-       four entries.
-fwd    One load pipe slice, with its dependence-wait record bit left free.
-====== ================================================================
+======== ==============================================================
+Proofs   Environment bound
+======== ==============================================================
+sq       Plain stores only (no SC or AMO), no DTLB miss, no fault, no
+         store crossing a doubleword, no work at the ROB head, and a
+         quiet store-set predictor.
+lq, sq   The ROB holds only the unit's operations, in program order, so
+         ROB ids follow the queue without gaps.
+lq_bound The ROB retires or flushes a finished load at its head within
+         *R* = 4 cycles.
+csb      Four line addresses. The merge and order logic of the CSB
+         compares lines only for equality, so four lines give every
+         relation among four entries.
+fwd      One load pipe slice, with its dependence-wait record bit left
+         free.
+======== ==============================================================
 
-The LQ proof leaves every other input of the LQ free (pipe results, miss
-data, invalidations, searches), which allows more than the specification.
+The ``sq_bound`` and ``lq_bound`` tasks run on the harnesses of ``sq`` and
+``lq`` and keep their narrowings. The LQ proofs leave every other input of
+the LQ free (pipe results, miss data, invalidations, searches, wake
+sources), which allows more than the specification.
 
 9.5 Progress bound
 ------------------
 
-The progress bound for committed stores is the one of Section 4.4. The
-write of a CSB entry is accepted by cycle *A* + 80 + *S*, where *A* is the
-cycle in which the CSB accepts the store that allocates the entry and *S*
-counts the cycles from *A* on in which the write channel stalls or the L1D
-is offline. Every store in the entry is then performed by the done
-response, which an L1D with a done latency of *D* cycles sends by cycle *A*
-+ 80 + *S* + *D*. With an L1D that is online and never stalls the write
+The progress bound for committed stores in the CSB is the one of Section
+4.4. The write of a CSB entry is accepted by cycle *A* + 80 + *S*, where *A*
+is the cycle in which the CSB accepts the store that allocates the entry and
+*S* counts the cycles from *A* on in which the write channel stalls or the
+L1D is offline. Every store in the entry is then performed by the done
+response, which an L1D with a done latency of *D* cycles sends by cycle
+*A* + 80 + *S* + *D*. With an L1D that is online and never stalls the write
 channel, *S* is zero.
 
 The bound rests on the environment bounds in the table below.
@@ -851,6 +874,8 @@ Write channel stall         any length, counted in *S*
 L1D offline after reset     until ``l1d_idle_i`` is seen high, counted in
                             *S*
 Done latency                *D* cycles after acceptance
+CSB insert slot 0 not ready any length, counted in *T*
+ROB retirement at the head  within *R* cycles of a finished load
 =========================== ===============================================
 
 ``bound_wmo`` and ``bound_tso`` prove the acceptance bound for every entry
@@ -865,6 +890,37 @@ accepted before it or with it, plus one while no write is in flight, stays
 at or below 70. The assertion ``a_visibility`` of ``hw_lsu_csb`` checks the
 same bound in every ``make test`` run.
 
+A store that the ROB retires in cycle *C* is committed in cycle *C* + 1, and
+a store that a flush kills in cycle *C* has left the SQ by cycle *C* + 1.
+The SQ offers its committed head store to CSB slot 0 in every cycle, so a
+committed store waits only for the stores ahead of it. It is taken by the
+CSB by cycle *C* + *N* + *T*, where *N* is the SQ depth and *T* counts the
+cycles from *C* + 1 on in which CSB slot 0 is not ready. With a CSB whose
+slot 0 is always ready, *T* is zero. ``sq_bound`` counts, for each committed
+store, the cycles in which slot 0 is ready, and asserts that the count stays
+below *N* while the store is in the SQ. Its induction rests on the invariant
+that the count plus the number of stores ahead of the store stays below *N*.
+
+A load that the ROB retires in cycle *C* has left the LQ by cycle *C* + 1. A
+finished load that reaches the ROB head in cycle *H* has therefore left the
+LQ by cycle *H* + *R*, given the ROB bound *R* of the table above.
+``lq_bound`` proves this with *R* = 4, and the LQ's own share, one cycle
+after retirement, does not depend on *R*.
+
+A parked load with wait reason 1 to 8 whose wake condition holds in cycle
+*W* is ready for replay in cycle *W* + 1, unless it has left the LQ, entered
+a pipe or finished by then. The oldest ready load of a cycle is offered for
+replay in the next cycle, on pipe 0, or on pipe 1 when a split half takes
+pipe 0. A woken load that is the oldest ready load in cycle *W* + 1 is
+therefore offered in cycle *W* + 2. Wait reasons 9 and 10 end on miss data
+and in the ordering unit, outside the wake conditions, and are not part of
+``lq_bound``.
+
+A younger ready load waits while older loads are offered. How often an older
+load comes back ready depends on when the load pipe returns it and on the
+wake events, and the LQ decides neither, so a bound for a ready load that is
+not the oldest is not proven.
+
 A bound for every operation from dispatch to its retirement or flush is
 not proven. It would rest on environment bounds on the DTLB refill
 latency, the L1D miss-data and MSHR-free latencies, the write channel's
@@ -877,8 +933,8 @@ a replay request. The whole-LSU model that it needs was not built.
 
 The items in the list below are outside the proofs.
 
-* Property 5 for operations other than committed stores, as stated in
-  Section 9.5.
+* Property 5 from dispatch to retirement or flush, for a ready load that is
+  not the oldest, and for wait reasons 9 and 10, as stated in Section 9.5.
 * Properties 1 and 2 across units. The proof takes the SQ view of the
   forwarding unit as its input, so it does not show that an entry keeps its
   address while a load searches, that the CSB search finds older committed

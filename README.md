@@ -109,7 +109,7 @@ missing, and it prints the elapsed time of each target at the end.
 | `make test` | every top-level, unit and litmus test on both builds under Verilator with assertions, ending with one `N passed, N failed` line |
 | `make coverage` | `make test`, then line and branch coverage of the RTL per unit and per build and the test plan cover points of `dv/tb/tb_cover.sv`, exclusions with reasons in `dv/coverage_exclusions.txt`, report in `build/coverage/report.txt` |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of store-to-load forwarding, LQ, SQ and CSB entry accounting, CSB write order and the CSB write bound at small queue sizes (scope in the Headway-LSU Interface Specification, Section 9), one line per proof, failing on any proof that fails, times out or is undecided |
+| `make formal` | SymbiYosys proofs of store-to-load forwarding, LQ, SQ and CSB entry accounting, CSB write order, and the CSB write, SQ drain, LQ retirement and LQ replay bounds at small queue sizes (scope in the Headway-LSU Interface Specification, Section 9), one line per proof, failing on any proof that fails, times out or is undecided |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/ci_units.txt`, each built in its own copy of the RTL and run on its catching test |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
