@@ -381,8 +381,9 @@ Microarchitecture Specification*.
      - A split load that crosses a page sends a probe of its first page
        with an empty byte mask, which reads nothing, before its second half.
        Its first half then carries the physical page and makes no DTLB
-       lookup. A split store sends no write prefetch. Section "Misaligned
-       accesses".
+       lookup. A split store translates its first part before its second,
+       and a second part in another line sends its own write prefetch.
+       Section "Misaligned accesses".
      - ``dv test order_split_load_first_page``, ``dv test
        order_split_store_first_page`` and ``dv test
        order_split_store_second_page``
