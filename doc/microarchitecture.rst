@@ -455,7 +455,7 @@ hw_lsu_sq -flatten; stat"``. The table below gives the count for the single
 module that held the SQ before it was split and for the present RTL, with
 its narrowed read ports, formed view mask, shared set-resolve lookup and
 write selects without a zero default. Generic cells cannot be compared with
-the ASAP7 cells of a full synthesis, which has not been rerun.
+the ASAP7 cells of a full synthesis, which are given in the README.
 
 ============================== =========== ==========
 RTL                            Cells       Flops
