@@ -240,15 +240,12 @@ module hw_lsu_order_split
             ppn_we_d     = store_i;
             split_done_d = store_i;
             state_d      = SPLIT_IDLE;
-          end else if (part_q == PART_PROBE) begin
-            ppn_lo_d = half_rsp.ppn;
-            part_d   = PART_HIGH;
-            state_d  = SPLIT_SEND;
           end else if (part_q == PART_HIGH) begin
             high_data_d = half_data;
             part_d      = PART_LOW;
             state_d     = SPLIT_SEND;
           end else begin
+            // Probe of a load or first doubleword of a store, both on the first page
             ppn_lo_d = half_rsp.ppn;
             part_d   = PART_HIGH;
             state_d  = SPLIT_SEND;
