@@ -149,7 +149,7 @@ make target named in each row. The target tests are also pass criteria of
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
 | Tests (top level, unit and litmus) | all pass | 220 pass | 220 pass | `make test` |
-| RTL line points hit, both builds | at least 90% | 460 of 460 (100.0%) | 458 of 458 (100.0%) | `make coverage` |
+| RTL line points hit, both builds | at least 90% | 459 of 459 (100.0%) | 457 of 457 (100.0%) | `make coverage` |
 | RTL branch points hit, both builds | at least 90% | 526 of 529 (99.4%) | 524 of 528 (99.2%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 325 of 327 hit, 1 excluded | 326 of 328 hit | `make coverage` (Known issues, item 13) |
 | Formal proofs at small sizes | the five properties | 9 proofs, 2 cover checks and the elaboration check pass, property 5 in part (Known issues, item 12) | | `make formal` |
