@@ -24,7 +24,11 @@ The memory model is chosen by the top-level parameter ``MemModel`` of type
 ``hw_lsu_pkg::mem_model_e``. The two builds differ only in the rules of
 Section 8.
 
-The sizes in the table below are package parameters of ``hw_lsu_pkg``.
+The sizes in the table below are package parameters of ``hw_lsu_pkg``. The
+five depths can be set by the defines ``HW_LSU_LQ_DEPTH``,
+``HW_LSU_SQ_DEPTH``, ``HW_LSU_CSB_DEPTH``, ``HW_LSU_SSIT_DEPTH`` and
+``HW_LSU_LFST_DEPTH`` for tests and proofs at small sizes. Every figure of
+this specification is given at the defaults.
 
 =============== ======= ==================================================
 Parameter       Default Meaning
@@ -37,6 +41,7 @@ Parameter       Default Meaning
 ``ROB_ID_W``    9       ROB identifier width
 ``PREG_W``      8       physical register tag width
 ``PA_W``        56      physical address width
+``VA_W``        64      virtual address width
 =============== ======= ==================================================
 
 1.1 Operations and queue entries
@@ -66,51 +71,308 @@ which a dispatch group is accepted is D0.
 2. Ports
 ========
 
-The table below lists every port group. Payload types are packed structs of
-``hw_lsu_pkg``. Unless stated otherwise an output is driven from a flop.
+The ports are listed in the table below, in the order of the module
+declaration. Payload types are packed structs of ``hw_lsu_pkg``, and an
+array of ports is shown by its range. Every output is driven from a flop,
+except ``replay_valid_o`` and ``replay_rob_id_o`` (Section 3.6) and
+``l1d_fill_ready_o``, which is the AND of two flops.
 
-=================== ==== ===================================================
-Group               Dir  Signals
-=================== ==== ===================================================
-Clock, reset        in   ``clk_i``, ``rst_ni``
-Dispatch            in   ``disp_valid_i[3:0]``, ``disp_slot_i[3:0]``
-                    out  ``disp_ready_o``, ``lq_tail_o``, ``sq_tail_o``
-Load issue          in   ``ld_issue_valid_i[1:0]``, ``ld_issue_i[1:0]``
-                    out  ``ld_issue_ready_o[1:0]``
-Store address issue in   ``st_issue_valid_i[1:0]``, ``st_issue_i[1:0]``
-                    out  ``st_issue_ready_o[1:0]``
-Store data          in   ``st_data_valid_i[1:0]``, ``st_data_i[1:0]``
-Load writeback      out  ``ld_wake_valid_o``, ``ld_wake_pdst_o``,
-                         ``ld_wb_valid_o``, ``ld_wb_o``,
-                         ``ld_cancel_valid_o``, ``ld_cancel_pdst_o`` (each
-                         ``[1:0]``), ``late_wb_valid_o``, ``late_wb_o``
-Completion          out  ``st_cmpl_valid_o[1:0]``, ``st_cmpl_rob_id_o[1:0]``,
-                         ``head_cmpl_valid_o``, ``head_cmpl_o``
-ROB                 in   ``rob_head_id_i``, ``ld_retire_cnt_i``,
-                         ``st_retire_cnt_i``, ``flush_valid_i``,
-                         ``flush_rob_id_i``
-                    out  ``replay_valid_o``, ``replay_rob_id_o``,
-                         ``head_busy_o``
-DTLB                out  ``dtlb_req_valid_o[3:0]``, ``dtlb_req_o[3:0]``
-                    in   ``dtlb_rsp_i[3:0]``, ``dtlb_refill_i``
-L1D load            out  ``l1d_ld_req_valid_o``, ``l1d_ld_req_o``,
-                         ``l1d_ld_tag_valid_o``, ``l1d_ld_tag_o`` (each
-                         ``[1:0]``)
-                    in   ``l1d_ld_rsp_valid_i[1:0]``, ``l1d_ld_rsp_i[1:0]``,
-                         ``l1d_mshr_free_i``, ``l1d_idle_i``
-L1D miss data       in   ``l1d_fill_valid_i``, ``l1d_fill_i``
-                    out  ``l1d_fill_ready_o``
-L1D write           out  ``l1d_wr_valid_o``, ``l1d_wr_o``
-                    in   ``l1d_wr_ready_i``, ``l1d_wr_done_valid_i``,
-                         ``l1d_wr_done_id_i``
-L1D write prefetch  out  ``l1d_pf_valid_o[1:0]``, ``l1d_pf_line_o[1:0]``
-L1D atomic          out  ``l1d_amo_valid_o``, ``l1d_amo_o``
-                    in   ``l1d_amo_ready_i``, ``l1d_amo_rsp_valid_i``,
-                         ``l1d_amo_rsp_i``
-L1D invalidation    in   ``l1d_inv_valid_i``, ``l1d_inv_line_i``
-Registers           in   ``reg_req_valid_i``, ``reg_req_i``
-                    out  ``reg_rsp_valid_o``, ``reg_rsp_rdata_o``
-=================== ==== ===================================================
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 18 30 7 45
+
+   * - Group
+     - Port
+     - Dir
+     - Type
+   * - Clock, reset
+     - ``clk_i``
+     - in
+     - ``logic``
+   * -
+     - ``rst_ni``
+     - in
+     - ``logic``
+   * - Dispatch
+     - ``disp_valid_i``
+     - in
+     - ``logic [3:0]``
+   * -
+     - ``disp_slot_i``
+     - in
+     - ``disp_slot_t [3:0]``
+   * -
+     - ``disp_ready_o``
+     - out
+     - ``logic``
+   * -
+     - ``lq_tail_o``
+     - out
+     - ``lq_ptr_t``
+   * -
+     - ``sq_tail_o``
+     - out
+     - ``sq_ptr_t``
+   * - Load issue
+     - ``ld_issue_valid_i``
+     - in
+     - ``logic [1:0]``
+   * -
+     - ``ld_issue_i``
+     - in
+     - ``ld_issue_t [1:0]``
+   * -
+     - ``ld_issue_ready_o``
+     - out
+     - ``logic [1:0]``
+   * - Store address issue
+     - ``st_issue_valid_i``
+     - in
+     - ``logic [1:0]``
+   * -
+     - ``st_issue_i``
+     - in
+     - ``st_issue_t [1:0]``
+   * -
+     - ``st_issue_ready_o``
+     - out
+     - ``logic [1:0]``
+   * - Store data
+     - ``st_data_valid_i``
+     - in
+     - ``logic [1:0]``
+   * -
+     - ``st_data_i``
+     - in
+     - ``st_data_t [1:0]``
+   * - Load writeback
+     - ``ld_wake_valid_o``
+     - out
+     - ``logic [1:0]``
+   * -
+     - ``ld_wake_pdst_o``
+     - out
+     - ``preg_t [1:0]``
+   * -
+     - ``ld_wb_valid_o``
+     - out
+     - ``logic [1:0]``
+   * -
+     - ``ld_wb_o``
+     - out
+     - ``wb_t [1:0]``
+   * -
+     - ``ld_cancel_valid_o``
+     - out
+     - ``logic [1:0]``
+   * -
+     - ``ld_cancel_pdst_o``
+     - out
+     - ``preg_t [1:0]``
+   * -
+     - ``late_wb_valid_o``
+     - out
+     - ``logic``
+   * -
+     - ``late_wb_o``
+     - out
+     - ``wb_t``
+   * - Completion
+     - ``st_cmpl_valid_o``
+     - out
+     - ``logic [1:0]``
+   * -
+     - ``st_cmpl_rob_id_o``
+     - out
+     - ``rob_id_t [1:0]``
+   * -
+     - ``head_cmpl_valid_o``
+     - out
+     - ``logic``
+   * -
+     - ``head_cmpl_o``
+     - out
+     - ``head_cmpl_t``
+   * - ROB
+     - ``rob_head_id_i``
+     - in
+     - ``rob_id_t``
+   * -
+     - ``ld_retire_cnt_i``
+     - in
+     - ``logic [2:0]``
+   * -
+     - ``st_retire_cnt_i``
+     - in
+     - ``logic [1:0]``
+   * -
+     - ``flush_valid_i``
+     - in
+     - ``logic``
+   * -
+     - ``flush_rob_id_i``
+     - in
+     - ``rob_id_t``
+   * -
+     - ``replay_valid_o``
+     - out
+     - ``logic``
+   * -
+     - ``replay_rob_id_o``
+     - out
+     - ``rob_id_t``
+   * -
+     - ``head_busy_o``
+     - out
+     - ``logic``
+   * - DTLB
+     - ``dtlb_req_valid_o``
+     - out
+     - ``logic [3:0]``
+   * -
+     - ``dtlb_req_o``
+     - out
+     - ``dtlb_req_t [3:0]``
+   * -
+     - ``dtlb_rsp_i``
+     - in
+     - ``dtlb_rsp_t [3:0]``
+   * -
+     - ``dtlb_refill_i``
+     - in
+     - ``logic``
+   * - L1D load
+     - ``l1d_ld_req_valid_o``
+     - out
+     - ``logic [1:0]``
+   * -
+     - ``l1d_ld_req_o``
+     - out
+     - ``l1d_ld_req_t [1:0]``
+   * -
+     - ``l1d_ld_tag_valid_o``
+     - out
+     - ``logic [1:0]``
+   * -
+     - ``l1d_ld_tag_o``
+     - out
+     - ``l1d_ld_tag_t [1:0]``
+   * -
+     - ``l1d_ld_rsp_valid_i``
+     - in
+     - ``logic [1:0]``
+   * -
+     - ``l1d_ld_rsp_i``
+     - in
+     - ``l1d_ld_rsp_t [1:0]``
+   * -
+     - ``l1d_mshr_free_i``
+     - in
+     - ``logic``
+   * -
+     - ``l1d_idle_i``
+     - in
+     - ``logic``
+   * - L1D miss data
+     - ``l1d_fill_valid_i``
+     - in
+     - ``logic``
+   * -
+     - ``l1d_fill_i``
+     - in
+     - ``l1d_fill_t``
+   * -
+     - ``l1d_fill_ready_o``
+     - out
+     - ``logic``
+   * - L1D write
+     - ``l1d_wr_valid_o``
+     - out
+     - ``logic``
+   * -
+     - ``l1d_wr_o``
+     - out
+     - ``l1d_wr_t``
+   * -
+     - ``l1d_wr_ready_i``
+     - in
+     - ``logic``
+   * -
+     - ``l1d_wr_done_valid_i``
+     - in
+     - ``logic``
+   * -
+     - ``l1d_wr_done_id_i``
+     - in
+     - ``csb_idx_t``
+   * - L1D write prefetch
+     - ``l1d_pf_valid_o``
+     - out
+     - ``logic [1:0]``
+   * -
+     - ``l1d_pf_line_o``
+     - out
+     - ``line_addr_t [1:0]``
+   * - L1D atomic
+     - ``l1d_amo_valid_o``
+     - out
+     - ``logic``
+   * -
+     - ``l1d_amo_o``
+     - out
+     - ``l1d_amo_req_t``
+   * -
+     - ``l1d_amo_ready_i``
+     - in
+     - ``logic``
+   * -
+     - ``l1d_amo_rsp_valid_i``
+     - in
+     - ``logic``
+   * -
+     - ``l1d_amo_rsp_i``
+     - in
+     - ``l1d_amo_rsp_t``
+   * - L1D invalidation
+     - ``l1d_inv_valid_i``
+     - in
+     - ``logic``
+   * -
+     - ``l1d_inv_line_i``
+     - in
+     - ``line_addr_t``
+   * - Registers
+     - ``reg_req_valid_i``
+     - in
+     - ``logic``
+   * -
+     - ``reg_req_i``
+     - in
+     - ``reg_req_t``
+   * -
+     - ``reg_rsp_valid_o``
+     - out
+     - ``logic``
+   * -
+     - ``reg_rsp_rdata_o``
+     - out
+     - ``xdata_t``
+
+The widths of the scalar types at the default sizes are given in the table
+below. The fields of each payload struct are given with its protocol in
+Sections 3 to 5.
+
+=============== ===== ==================================================
+Type            Bits  Contents
+=============== ===== ==================================================
+``rob_id_t``    9     ROB identifier
+``preg_t``      8     physical register tag
+``lq_ptr_t``    7     wrap bit and 6-bit LQ index
+``sq_ptr_t``    7     wrap bit and 6-bit SQ index
+``csb_idx_t``   4     CSB entry index
+``line_addr_t`` 50    physical line address, bits 55 to 6
+``xdata_t``     64    register value or doubleword
+=============== ===== ==================================================
 
 Valid/ready channels follow the usual rule: a transfer takes place in a cycle
 in which both are high, valid never depends on ready, and a valid that is not
@@ -345,9 +607,11 @@ only after a DTLB miss or fault or a flush of the load.
 4.3 L1D miss data
 -----------------
 
-``l1d_fill_valid_i`` with ``l1d_fill_i`` = {ID, 8 bytes}. The LSU can hold
-``l1d_fill_ready_o`` low for a cycle when the late port is taken by an atomic
-result. Miss data for a load that has been killed or has already finished is
+``l1d_fill_valid_i`` with ``l1d_fill_i`` = {ID, 8 bytes}. The LSU holds
+``l1d_fill_ready_o`` low in every cycle in which the ordering logic holds a
+result for the late port (an LR, SC or AMO result, or the data of a load that
+crosses a doubleword), whether or not a flush kills that result, and during
+reset. Miss data for a load that has been killed or has already finished is
 accepted and dropped.
 
 4.4 L1D writes
@@ -442,11 +706,13 @@ any cycle and has no response.
 5. Registers
 ============
 
-The registers are 64 bits wide and addressed by byte. A request
-(``reg_req_i`` = {address, write flag, data}) is taken in every cycle in which
-``reg_req_valid_i`` is high, and ``reg_rsp_valid_o`` with ``reg_rsp_rdata_o``
-follows in the next cycle. A write returns zero. An unmapped address reads as
-zero and ignores writes. The registers are listed in the table below.
+The registers are 64 bits wide and addressed by byte with an 8-bit address.
+A request (``reg_req_i`` = {address, write flag, 64-bit data}) is taken in
+every cycle in which ``reg_req_valid_i`` is high, and ``reg_rsp_valid_o`` with
+``reg_rsp_rdata_o`` follows in the next cycle. A write returns zero. An
+unmapped address, including one that is not a multiple of 8, reads as zero
+and ignores writes. The registers are listed in the table below, and
+``sw/hw_lsu_regs.h`` gives the same offsets and fields for software.
 
 ======= ===================== ====== =========================================
 Offset  Name                  Access Contents
@@ -469,9 +735,10 @@ Offset  Name                  Access Contents
 0x38    ``CNT_FALSE_WAITS``   RW     false waits, defined below the table
 0x40    ``CNT_VIOLATIONS``    RW     replay requests for store-load
                                      violations
-0x48    ``CNT_INV_SQUASHES``  RW     replay requests caused by invalidations
-0x80    ``CNT_REPLAY[n]``     RW     loads parked with wait reason *n*, at
-                                     0x80 + 8 *n* for *n* = 1 to 10
+0x48    ``CNT_INV_SQUASH``    RW     replay requests caused by invalidations
+0x88    ``CNT_REPLAY[n]``     RW     loads parked with wait reason *n*, at
+                                     0x80 + 8 *n* for *n* = 1 to 10 (0x88
+                                     to 0xD0)
 ======= ===================== ====== =========================================
 
 The wait reasons are numbered as in the table below.
@@ -498,22 +765,26 @@ the same physical doubleword and at least one byte in common. A false wait is
 counted once, when the load's first pass after the wait ends, and a load that
 waits again after a flush is counted again.
 
-Counters count up by the number of events in a cycle and wrap, one cycle
-after the event. A write sets a counter to the written value, and an event
-counted in the cycle of the write is lost. After reset ``CTRL`` selects store-set mode and
-a clear period of zero, and every counter reads zero. A mode change takes
-effect for loads dispatched after it. Loads already waiting still wake.
+A counter adds the number of its events in a cycle at the end of the next
+cycle and wraps, so a read presented two cycles after an event returns it. A
+write sets a counter to the written value, and the events of the cycle before
+the write are lost. A write of ``CTRL`` with the reserved mode value 3 leaves
+the mode unchanged and still writes the clear period. After reset ``CTRL``
+selects store-set mode and a clear period of zero, and every counter reads
+zero. A mode change takes effect for loads dispatched after it. Loads already
+waiting still wake.
 
 6. Reset
 ========
 
 The block has one clock domain, so a reset affects all of it. While
 ``rst_ni`` is low every ready output and every valid output is low, and no
-input transfer is accepted. Reset empties the LQ, SQ and CSB, so that committed stores not yet
-written to the L1D are lost, and it clears the store-set predictor's valid
-bits, the LR reservation, the response-owed bits
-and the event counters, and restores ``CTRL``. RAM contents are not cleared
-and are masked by the valid bits.
+input transfer is accepted. Reset empties the LQ, SQ and CSB, so that
+committed stores not yet written to the L1D are lost. It clears the
+store-set predictor's SSIT valid bits, LFST and training state, the LR
+reservation, the response-owed bits and the event counters, and restores
+``CTRL``. The SSIT RAM contents are not cleared and are masked by the valid
+bits.
 
 The ready outputs are flops reset to zero. They rise at the first clock edge
 after ``rst_ni`` is released, so dispatch, issue and miss data are accepted
@@ -627,7 +898,7 @@ sent from then until its done response frees it. A store merges only into an
 unsent entry of its line, so a store to a line whose entry is selected in the
 same cycle or earlier allocates a new entry. A new entry is held back for
 merges and is selected only once it is ready, as defined in the
-*Microarchitecture Specification*, section "CSB merge and drain". Two stores
+*Headway-LSU Microarchitecture Specification*, Section 9.1. Two stores
 committed to one line in one cycle are covered in Section 7.
 
 The two builds differ in the rules in the table below.
@@ -655,9 +926,9 @@ a load that has written back   older load that overlaps   is squashed
 
 A FENCE whose successor set contains R, FENCE.TSO, FENCE.I, and an LR, SC or
 AMO with ``aq`` hold every younger load until they complete. A FENCE whose
-predecessor set contains W, FENCE.I, and every LR, SC and AMO sent to the
-L1D wait at the ROB head until every older store has been written to the
-L1D. An SC without a valid reservation fails at once, without a request.
+predecessor set contains W, FENCE.TSO, FENCE.I, and every LR, SC and AMO
+sent to the L1D wait at the ROB head until every older store has been
+written to the L1D. An SC without a valid reservation fails at once, without a request.
 
 8.3 Two harts
 -------------
