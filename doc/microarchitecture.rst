@@ -29,8 +29,7 @@ Ports, parameters and registers are given in the *Headway-LSU Interface
 Specification*. This document describes how the block meets that
 specification, in the terms and identifiers of the package ``hw_lsu_pkg``.
 The search, wait and ordering rules were model-checked, and the rules that
-the models found are listed in *Protocol models*, section "Rules found by
-the models".
+the models found are listed in *Headway-LSU Protocol Models*, Section 3.
 
 The figure below shows the units and their main connections. Blocks carry
 the module names without the ``hw_lsu_`` prefix. The links of the ordering
@@ -265,7 +264,7 @@ and without a CSB insert, because the L1D has already performed it. A
 committed split store leaves alone with one insert per half (Section 9.6).
 
 A store merges into a CSB entry of its line or takes a free entry, by the
-rules of the *Interface Specification*, section "Store visibility". The CSB
+rules of the *Headway-LSU Interface Specification*, Section 8.2. The CSB
 keeps the allocation order of its entries in an age matrix. A new entry is
 held back so that later stores can merge into it, and it becomes a send
 candidate once it is ready (Section 9.1). The CSB accept does not depend on
@@ -286,29 +285,6 @@ The merge compare leaves out the entry selected in the same cycle, because
 a store written into it then would miss the write register and be lost. The
 entry's data and mask therefore stay fixed while its index waits in the spill
 register. An entry is freed by the done response that carries its ID.
-
-The CSB alone is measured in generic gates with Yosys, ``yosys -m slang -p
-"read_slang -D SYNTHESIS rtl/hw_lsu_pkg.sv rtl/lib/hw_onehot_mux.sv
-rtl/csb/*.sv -I rtl/include --top hw_lsu_csb -G
-MemModel=hw_lsu_pkg::MM_RVWMO; synth -top hw_lsu_csb -flatten; stat"``, with
-``MM_RVTSO`` for the other build. The table below gives the result before and
-after the age matrix was cut to one bit per entry pair, the hold-back counters
-were narrowed and shared, the byte mask update was simplified and the search
-data read was reordered. The reordered read was then taken back, because it
-saved no cells in the flattened unit (77,391 cells with it alone against
-77,235) and put an index encode in front of the read mux on the late hit
-path. The figures without it were not measured. Most of the remaining cells are the line storage, its
-two-port merge, the 16-to-1 read into the write register and the doubleword
-reads of the two search slices.
-
-===================== =============== ===============
-Figure                RVWMO           RVTSO
-===================== =============== ===============
-Cells before          77,235          76,559
-Cells after           76,117          74,451
-Flops before          11,353          11,353
-Flops after           11,201          11,081
-===================== =============== ===============
 
 4. Storage
 ==========
@@ -371,24 +347,6 @@ SQ or CSB entry that it waits for, or its cause when it faulted, and a done
 load only its forwarding store, so one 7-bit field serves all three. The LQ
 chooses the value once per pipe before it reaches the entries.
 
-The allocation lanes, the link field, the ring-range age tests of Section 7.1
-and the shared L3 candidate read of Section 7.2 reduce the LQ as given in the
-table below. The figures are Yosys generic cells of the unit alone in the
-RVWMO build, before technology mapping, from ``yosys -m slang -p
-"read_slang -D SYNTHESIS -I rtl/include <files> --top hw_lsu_lq -G
-MemModel=hw_lsu_pkg::MM_RVWMO; synth -top hw_lsu_lq -flatten -noabc; stat"``,
-where the files are ``rtl/hw_lsu_pkg.sv``, ``rtl/lib/hw_onehot_mux.sv``,
-``rtl/pipe/hw_lsu_flush_kill.sv`` and ``rtl/lq/*.sv``. ABC mapping was
-started but stopped unfinished, so the figures do not compare directly with
-the ASAP7 cell counts of the whole block.
-
-================================== ========= =======
-RTL                                Cells     Flops
-================================== ========= =======
-Before the reduction (``ac5cbaf``) 207,925   11,915
-After the reduction                182,526   10,955
-================================== ========= =======
-
 4.3 Store queue entry
 ---------------------
 
@@ -448,22 +406,6 @@ older when its pointer has the wrap bit that its index implies and its
 index comes first in the order from the head. The valid and set-resolved
 bits are combined into one vector, and each entry selects one bit of it.
 
-The cells of ``hw_lsu_sq`` were counted with Yosys on the unit alone, in
-generic gates, by the command ``yosys -m slang -p "read_slang -D SYNTHESIS
--I rtl/include <files of rtl/hw_lsu.f> --top hw_lsu_sq; synth -top
-hw_lsu_sq -flatten; stat"``. The table below gives the count for the single
-module that held the SQ before it was split and for the present RTL, with
-its narrowed read ports, formed view mask, shared set-resolve lookup and
-write selects without a zero default. Generic cells cannot be compared with
-the ASAP7 cells of a full synthesis, which are given in the README.
-
-============================== =========== ==========
-RTL                            Cells       Flops
-============================== =========== ==========
-Single module                  131,801     9,726
-Present                        111,229     9,342
-============================== =========== ==========
-
 4.4 Response-owed bits
 ----------------------
 
@@ -498,9 +440,10 @@ it, and a wait bit seen by a new entry would end its hold-back early.
 
 Each of the four SSIT copies is a ``hw_ram_1rw`` of ``SSIT_DEPTH`` words of
 ``SSID_W`` bits, one copy per dispatch slot, and is mapped to
-``fakeram7_2048x39`` on ASAP7 when ``HW_ASAP7_MACROS`` is defined. Without
-that define the wrapper holds a behavioral model, and it stops elaboration
-when the array would exceed 4,096 bits without a macro. A copy is read in D0
+``fakeram7_2048x39`` on ASAP7 when ``HW_ASAP7_MACROS`` is defined. With that
+define an array of another shape over 4,096 bits stops elaboration, because
+the flow takes no memory that is not a macro. Without the define the wrapper
+holds a behavioral model of any size. A copy is read in D0
 and its data is used in D1 only, because the macro's output is not held
 after an idle cycle. A training read uses two copies that the dispatch group
 leaves idle (Section 6.4), and a training write writes all four copies in the
@@ -865,7 +808,7 @@ names a killed store stops counting in the next cycle (Section 6.3).
 A load that cannot finish in the pipe parks in its LQ entry with one wait
 reason of ``ld_wait_e``, and becomes ready when the wake condition in the
 table below holds. The numbers of the reasons and their counters are given in
-the *Interface Specification*, section "Registers". In the table, store *X*
+the *Headway-LSU Interface Specification*, Section 5. In the table, store *X*
 is older and live when its SQ entry is valid and older than the load's
 ``sq_tail``.
 
@@ -929,15 +872,15 @@ holds a result.
 9. Memory order
 ===============
 
-The rules that differ between the builds are listed in the *Interface
-Specification*, section "Memory model". This section describes how they are
+The rules that differ between the builds are listed in the *Headway-LSU
+Interface Specification*, Section 8. This section describes how they are
 built.
 
 9.1 CSB merge and drain
 -----------------------
 
 The merge rules of both builds, and the terms unsent and sent, are those of
-the *Interface Specification*, section "Store visibility". The send
+the *Headway-LSU Interface Specification*, Section 8.2. The send
 candidate is chosen by the rule in the table below.
 
 ===================== ================================ =======================
@@ -987,8 +930,8 @@ youngest entry is held back for longer. Only that entry takes stores, so the
 RVTSO build has one idle and one age counter for the whole CSB, where the
 RVWMO build has a pair per entry.
 
-The acceptance bound of the *Interface Specification*, section "L1D writes",
-follows from the age condition, which holds in cycle *A* + 63. In cycle
+The acceptance bound of the *Headway-LSU Interface Specification*, Section
+4.4, follows from the age condition, which holds in cycle *A* + 63. In cycle
 *A* + 64 the entry is ready, and so is every older entry, of which there are
 at most 15. If the write channel does not stall from cycle *A* on, the spill
 register is empty from cycle *A* + 1, and a ready entry is selected in every
@@ -1287,6 +1230,8 @@ Issue port input delay     at most 30% of the cycle, the AGU fills the rest
                            of L0
 L1D response input delay   at most 50% of the cycle, merge and format fill
                            the rest of L3
+DTLB response input delay  at most 60% of the cycle, the translation check
+                           and the address write fill the rest of L1 and S1
 Deepest search             SQ search stage 2 over 48 entries (44-bit page
                            compare, priority select) in one cycle
 Load hit, contained        4 cycles from issue to writeback
@@ -1299,9 +1244,27 @@ CSB send select            oldest ready entry through the age matrix, from
                            flops, in one cycle and not behind the write
                            channel's ready
 Sequential store stream    one line write per full line with a ready L1D
-Size                       about 33,000 flops and 200,000 cells, above the
-                           40,000 cells that layout takes whole
 ========================== ==================================================
+
+Synthesis of both builds on ASAP7 by ``make synth``, with each unit kept as a
+module of its own, gave the figures in the table below. The slack is taken
+before placement, with ideal clocks and no wires.
+
+========================== ==================== ====================
+Figure                     RVWMO                RVTSO
+========================== ==================== ====================
+Cells                      529,088              495,054
+Flops                      38,769               38,583
+Area, with the RAM macros  76,049 um2           72,092 um2
+Worst setup slack, WC      +46.1 ps             +78.0 ps
+========================== ==================== ====================
+
+The LQ, CSB and SQ hold 83% to 84% of the cells. The LQ repeats in every
+entry the violation compares of both store pipes and both L2 loads, the
+invalidation compare, the age tests and the wake test, and in RVWMO the two
+marked-load compares. Most of the cells of the CSB are its line storage, the
+two-port merge into it, the 16-to-1 read into the write register and the
+doubleword reads of the two search slices.
 
 12. Build status
 ================

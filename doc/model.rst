@@ -1,5 +1,10 @@
-Protocol models
-===============
+.. =============================================================================
+.. model.rst : Headway-LSU Murphi message and pipeline models
+.. =============================================================================
+
+============================
+Headway-LSU Protocol Models
+============================
 
 The ordering and replay rules of the LSU are model-checked in Murphi before
 their RTL is trusted. Two models are kept in ``model/``, both at the smallest
@@ -334,8 +339,9 @@ Constant ``SPLIT_AT_S1``.
 Miss data must not be lost when it arrives in the load's L4 cycle, before the
 LQ entry is in WAIT_MISS. The entry drops it, clears the owed bit, and then
 parks in WAIT_MISS for data that never comes (``T_LL``). The L1D contract of
-the interface specification prevents this, because miss data comes no earlier
-than the second cycle after the miss response (constant ``FILL_GAP``). The
+the *Headway-LSU Interface Specification*, Section 4.2, prevents this,
+because miss data comes no earlier than the second cycle after the miss
+response (constant ``FILL_GAP``). The
 model also keeps a second guard: L4 parks a load in WAIT_MISS only while its
 index still owes a response and no miss data for it arrives that cycle, and
 otherwise makes it ready to replay (``MISS_RETEST``). The model fails only
@@ -383,6 +389,7 @@ otherwise wake at once and replay in every cycle until an MSHR frees.
 A store from the SQ never merges into a CSB entry that is loaded into the
 write stage in the same cycle. It allocates a new entry instead. The entry is
 still open at the start of that cycle, so a merge would be lost from the write.
+Constant ``MERGE_SKIPS_WRITE``.
 
 3.10 CSB drain
 ~~~~~~~~~~~~~~
@@ -398,8 +405,8 @@ decided.
 An invalidation or eviction of a line whose write the L1D has accepted but
 not yet performed can be shown before that write's done response. The rule
 that a done response comes first counts from the cycle in which the write is
-performed. The model passes with this reading, which the *Interface
-Specification*, section "L1D writes", now states.
+performed. The model passes with this reading, which the *Headway-LSU
+Interface Specification*, Section 4.4, now states.
 
 In RVTSO only the youngest entry can be held back, because an allocation
 makes every older entry ready. The oldest ready entry is then the oldest
@@ -432,10 +439,11 @@ freed CSB entry out of allocation for four cycles, for the registered load
 wait of the hold-back, so the model's two cycles is the weaker case.
 
 The stale-LFST protections overlap in the model. With the age check of a
-dependence removed alone, the clearing of LFST entries whose store is gone
-still prevents a wait on a younger store. With the clearing, the dropped D1
-writes of killed stores and the age check all removed, a load waits on a
-younger store (``T_BRANCH_SET``).
+dependence (``LFST_AGE_CHECK``) removed alone, the clearing of LFST entries
+whose store is gone (``LFST_CLEAN``) still prevents a wait on a younger
+store. With the clearing, the dropped D1 writes of killed stores
+(``LFST_DROP_KILL``) and the age check all removed, a load waits on a younger
+store (``T_BRANCH_SET``).
 
 The ROB-head exemption (``HEAD_EXEMPT``) is not shown to be needed in either
 model. It protects forward progress under repeated invalidations, and the
