@@ -29,8 +29,8 @@ that match different loads were worked through the rules only and found no
 fault.
 
 The findings, their fixes and the tests that cover them are listed in the
-table below. Sections named in the fix column are those of the *Headway-LSU
-Microarchitecture Specification*.
+table below. Section numbers in the fix column without a document title are
+those of the *Headway-LSU Microarchitecture Specification*.
 
 .. list-table:: Design review findings
    :header-rows: 1
@@ -47,7 +47,7 @@ Microarchitecture Specification*.
        address resolved was missed and retired with a stale value.
      - High
      - The search covers every LQ entry whose search has finished, and the
-       loads in L2. Section "Violations and recovery".
+       loads in L2. Section 7.1.
      - ``dv test corner_same_cycle_resolve``
    * - DR-2
      - A wake event between the L1 to L3 read and the L4 park was lost. Store
@@ -56,7 +56,7 @@ Microarchitecture Specification*.
      - High
      - Wake conditions other than pulses are levels, evaluated every cycle
        after the park. Pulses are carried in seen bits from L1 to L4. SQ
-       waits also end when the store leaves. Section "Waits and replays".
+       waits also end when the store leaves. Section 8.
      - ``dv test dr2_wake_window``
    * - DR-3
      - An L1D request ID was reused while a response was owed. A killed
@@ -66,8 +66,7 @@ Microarchitecture Specification*.
      - High
      - A response-owed bit per LQ index blocks requests from that index until
        its miss data arrives. After reset nothing is sent and every response
-       is dropped until the L1D is idle. Sections "Storage" and "Flow control
-       and reset".
+       is dropped until the L1D is idle. Sections 4.4 and 10.
      - ``dv test dr3_stale_fill``, ``dv test model_owed_reuse``
    * - DR-4
      - A load waiting for miss data was outside the invalidation search. In
@@ -77,7 +76,7 @@ Microarchitecture Specification*.
      - High
      - The invalidation search covers every search-finished entry, including
        loads waiting for miss data. A matching load that has not written back
-       drops its data and replays. Section "Memory order".
+       drops its data and replays. Section 9.2.
      - ``dv test model_inval_miss_wait``
    * - DR-5
      - The stores of one set were not ordered. A load waited for the younger
@@ -86,15 +85,14 @@ Microarchitecture Specification*.
        training cannot change.
      - Medium (target 3)
      - Each store records its LFST predecessor and is set-resolved only after
-       it. Section "Store-set prediction".
+       it. Section 6.3.
      - ``dv test dr5_set_order``
    * - DR-6
      - A flush compared the ROB ids of committed stores still in the SQ.
        Their retired ids had wrapped and looked younger than the flush point,
        and committed stores were killed.
      - High
-     - Committed SQ entries are never compared with a flush. Section
-       "Violations and recovery".
+     - Committed SQ entries are never compared with a flush. Section 7.3.
      - ``dv test dr6_committed_flush``
    * - DR-7
      - An AMO or SC at the ROB head was performed by the L1D, then an
@@ -103,7 +101,7 @@ Microarchitecture Specification*.
      - High
      - The LSU raises head busy while an atomic may be performed, and the ROB
        never flushes the head while it is high (DR-15 gives its extent).
-       Section "Memory order".
+       Section 9.4.
      - ``dv test dr7_head_flush``
    * - DR-8
      - A split store's second half was seen by no search between its LQ
@@ -111,14 +109,13 @@ Microarchitecture Specification*.
        window read the stale line.
      - High
      - A load that finds an older split store in the SQ waits until it leaves
-       the SQ. Section "Disambiguation and forwarding".
+       the SQ. Section 5.5.
      - ``dv test model_split_wait``
    * - DR-9
      - The dispatch ready is registered, so wrong-path slots presented in a
        flush cycle were allocated and survived the walk-back.
      - High
-     - Slots presented in a flush cycle are not allocated. Section
-       "Pipelines".
+     - Slots presented in a flush cycle are not allocated. Section 3.1.
      - ``dv test dr9_dispatch_flush``
    * - DR-10
      - A stale LFST entry named an SQ index whose store had left, or had been
@@ -127,7 +124,7 @@ Microarchitecture Specification*.
      - High
      - A dependence counts only while the named entry is an older live store.
        Writes from killed or unallocated slots are dropped, and entries are
-       cleared on set-resolve, leave and kill. Section "Store-set prediction".
+       cleared on set-resolve, leave and kill. Section 6.3.
      - ``dv test dr10_stale_lfst``
    * - DR-11
      - The L1D write channel stalls on a write miss and performs writes in
@@ -136,7 +133,7 @@ Microarchitecture Specification*.
        cycle against target 2.
      - High (target 2)
      - Each store pipe sends a write-permission prefetch for its line in S2,
-       so misses overlap while writes stay in order. Section "Pipelines".
+       so misses overlap while writes stay in order. Section 3.3.
      - ``dv test dr11_store_miss``
    * - DR-12
      - The rule that a load overlapping more than one CSB entry waits also
@@ -144,8 +141,7 @@ Microarchitecture Specification*.
        or on an RVWMO line with one entry being written and one open.
      - Medium (target 4)
      - The CSB keeps allocation order, and the youngest overlapping entry
-       forwards when it covers the load. Section "Disambiguation and
-       forwarding".
+       forwards when it covers the load. Section 5.4.
      - ``dv test dr12_csb_youngest``
    * - DR-13
      - On the target 1 mix, stores to distinct lines need 0.95 line writes a
@@ -153,7 +149,7 @@ Microarchitecture Specification*.
        dispatch.
      - Medium (target 1)
      - The CSB sends a write every cycle with no bubble between entries. The
-       target's mix is unchanged. Section "Pipelines".
+       target's mix is unchanged. Section 3.4.
      - ``dv test dr13_line_writes``
    * - DR-14
      - A first training changes two SSIT entries, two cycles of a one-port
@@ -161,7 +157,7 @@ Microarchitecture Specification*.
      - Low
      - Dispatch is held for each write cycle of a training. The read uses
        SSIT copies that dispatch leaves idle, and costs one more held cycle
-       only when fewer than two are idle. Section "Store-set prediction".
+       only when fewer than two are idle. Section 6.4.
      - ``dv test dr14_training_hold``
    * - DR-15
      - Head busy fell at the atomic's writeback, before it retired. An
@@ -170,14 +166,14 @@ Microarchitecture Specification*.
      - High
      - Head busy rises one cycle before the request is shown and falls when
        the operation retires. Performed atomics are outside the invalidation
-       squash. Section "Memory order".
+       squash. Section 9.4.
      - ``dv test review_amo_retire``
    * - DR-16
      - A split store that crosses a page kept only one translated page, so
        its second half was written to the wrong page at the ROB head.
      - High
      - The virtual page is kept until the store reaches the ROB head, where
-       the second page is translated. Section "Memory order".
+       the second page is translated. Section 9.6.
      - ``dv test dr16_split_store_page``, ``dv test split_across_page``
    * - DR-17
      - A DTLB refill pulse during the L1 to L3 window of an operation that
@@ -186,7 +182,7 @@ Microarchitecture Specification*.
      - High
      - Each pipe carries seen bits for the refill, free-MSHR and store
        address pulses to L4, and a seen pulse makes the entry ready at once.
-       Section "Waits and replays".
+       Section 8.2.
      - ``dv test review_refill_in_l2``
    * - DR-18
      - The load at the ROB head was dropped and replayed on every
@@ -194,24 +190,24 @@ Microarchitecture Specification*.
        stopped it for good.
      - High
      - The head load is exempt from the drop and replay and from the RVTSO
-       squash, and it uses its outstanding miss data. Section "Memory order".
+       squash, and it uses its outstanding miss data. Section 9.2.
      - ``dv test review_head_inval``
    * - DR-19
      - A CSB entry's line was invalidated before its write's done response,
        and a load forwarded the entry's stale bytes after the invalidation.
        A load in L2 at the invalidation was outside the search.
      - High
-     - The L1D sends a write's done response at least one cycle before a
-       later invalidation or eviction of its line (*Interface
-       Specification*, section "L1D writes"). Loads in L2 and L3 are checked
-       by their pipe. Section "Memory order".
+     - The L1D sends a write's done response at least one cycle before a later
+       invalidation or eviction of its line (*Headway-LSU Interface
+       Specification*, Section 4.4). Loads in L2 and L3 are checked by their
+       pipe. Section 9.2.
      - ``dv test review_done_before_inval``
    * - DR-20
      - An SC with ``aq`` was not a barrier, so a younger load could read
        memory before the SC was performed.
      - High
      - An SC with ``aq`` is a barrier, and holds younger loads until its
-       response, success or failure. Section "Memory order".
+       response, success or failure. Section 9.3.
      - ``dv test review_sc_aq``
    * - DR-21
      - The violation search squashed a load in L2 that parked in L3 for a
@@ -227,8 +223,7 @@ Microarchitecture Specification*.
        apart from the LQ candidates until S3, where a pass that took no data
        or forwarded from a store no older than every store it matched is
        dropped before the oldest candidate is chosen. An entry in L4 is
-       compared with the forward of its pass. Section "Violations and
-       recovery".
+       compared with the forward of its pass. Sections 7.1 and 7.2.
      - ``dv test squash_wait_data``, ``squash_partial``, ``squash_csb``,
        ``squash_mshr``, ``squash_barrier``, ``squash_lr``,
        ``squash_forward``, ``squash_random`` and
@@ -239,7 +234,7 @@ Microarchitecture Specification*.
        again and again behind a long fence kept doing so.
      - Low
      - The barrier compare is made in L0 and a held load sends no request.
-       Section "Memory order".
+       Section 9.3.
      - ``dv test barrier_requests``, ``dv test barrier_random``
    * - DR-23
      - The rule for when a DTLB request may be raised was not written down,
@@ -248,7 +243,7 @@ Microarchitecture Specification*.
      - Low
      - A request is raised only for an operation issued or replayed into L0
        or S0 in the cycle before and not killed by then. Each pipe asserts
-       it (*Interface Specification*, section "DTLB").
+       it (*Headway-LSU Interface Specification*, Section 4.1).
      - Pipe assertion ``a_tlb_request_live``, testbench check ``a_dtlb_live``
        under every test
    * - DR-24
@@ -257,7 +252,7 @@ Microarchitecture Specification*.
        load without need.
      - Low
      - The check compares the full physical doubleword address, like the
-       store violation search in the same cycle. Section "Memory order".
+       store violation search in the same cycle. Section 9.2.
      - ``dv test lq/mark_other_page``
    * - DR-25
      - RVWMO: load A waits at the ROB head for miss data, and a younger load
@@ -267,7 +262,7 @@ Microarchitecture Specification*.
        late-port compare, so B retired with the old value.
      - High
      - The late-port compare also takes the loads that the invalidation
-       marks in the same cycle. Section "Memory order".
+       marks in the same cycle. Section 9.2.
      - ``dv test lq/inv_mark_late_result``
    * - CSB-1
      - RVWMO: a doubleword store is sent in entry E1, and a word store to the
@@ -276,9 +271,9 @@ Microarchitecture Specification*.
        younger load of the doubleword forwards all eight bytes from E1, four
        of them stale.
      - High
-     - The done responses of one line arrive in acceptance order (*Interface
-       Specification*, section "L1D writes"), and the CSB asserts it
-       (``a_done_line_order``). Section "Memory order".
+     - The done responses of one line arrive in acceptance order (*Headway-LSU
+       Interface Specification*, Section 4.4), and the CSB asserts it
+       (``a_done_line_order``). Section 9.1.
      - assertion ``a_done_line_order`` in ``hw_lsu_csb``, ``dv test
        csb_two_entries``. The testbench L1D keeps this order, as the
        contract of both builds requires, so no test drives the assertion to
@@ -290,8 +285,8 @@ Microarchitecture Specification*.
        earlier).
      - High
      - Ruled out by the rule that a write's done response precedes any later
-       invalidation of its line (*Interface Specification*, section "L1D
-       writes"), as for DR-19.
+       invalidation of its line (*Headway-LSU Interface Specification*, Section
+       4.4), as for DR-19.
      - ``dv test review_done_before_inval``
    * - CSB-3
      - An entry is selected in cycle 0 and loaded into the write output
@@ -300,8 +295,7 @@ Microarchitecture Specification*.
        store's bytes are never written.
      - High
      - An entry takes no store from the cycle in which it is selected until
-       it is freed, and a store to its line allocates a new entry. Section
-       "Pipelines".
+       it is freed, and a store to its line allocates a new entry. Section 3.4.
      - assertion ``a_merge_sent`` in ``hw_lsu_csb``, ``dv test
        csb_select_merge``
    * - CSB-4
@@ -313,7 +307,7 @@ Microarchitecture Specification*.
      - Low
      - The condition is given as the age count, which reaches 63 in cycle
        *A* + 63, so the table, the derivation and the RTL agree on ready
-       from *A* + 64. Section "Memory order".
+       from *A* + 64. Section 9.1.
      - assertion ``a_visibility`` in ``hw_lsu_csb``
    * - CSB-5
      - Both builds: the done of entry E arrives in cycle *t*, and a load
@@ -325,10 +319,11 @@ Microarchitecture Specification*.
      - Low
      - A freed CSB entry is kept out of the free vector for four cycles.
        Three cycles clear the wake check, but the registered wait bit is
-       still high in *t* + 5. Section "Storage".
-     - Not yet covered. The assertion ``a_wait_fresh`` in ``hw_lsu_csb``
-       checks that no wait bit is seen in the first cycle of a new entry,
-       but no test is known to reach the case.
+       still high in *t* + 5. Section 4.5.
+     - Not covered by a test. The assertion ``a_wait_fresh`` in
+       ``hw_lsu_csb`` checks under every test that no wait bit is seen in the
+       first cycle of a new entry, but the cover point
+       ``c_csb5_reuse_with_waiter`` of the testbench is hit by no test.
    * - CSB-6
      - The visibility bound was stated only for a write channel that never
        stalls, and the assertion dropped an entry from the check after any
@@ -336,12 +331,11 @@ Microarchitecture Specification*.
        the L1D was taken for visibility, which the RVWMO contract does not
        give.
      - Low
-     - The write of an entry allocated in cycle *A* is accepted by cycle
-       *A* + 80 plus the cycles from *A* on in which the write channel stalls
-       or the L1D is offline. The time from acceptance to the done response
-       is bounded only by the L1D. ``a_visibility`` counts those cycles per
-       entry. *Interface Specification*, section "L1D writes", and Section
-       "Memory order".
+     - The write of an entry allocated in cycle *A* is accepted by cycle *A* +
+       80 plus the cycles from *A* on in which the write channel stalls or the
+       L1D is offline. The time from acceptance to the done response is bounded
+       only by the L1D. ``a_visibility`` counts those cycles per entry.
+       *Headway-LSU Interface Specification*, Section 4.4, and Section 9.1.
      - assertion ``a_visibility`` in ``hw_lsu_csb``
    * - CSB-7
      - RVTSO: the interface allowed a store to merge into the youngest entry
@@ -351,8 +345,8 @@ Microarchitecture Specification*.
        the concurrent-event table had no row for the new meeting points.
      - Low
      - The merge rule, with "unsent" and a reference for "ready", is stated
-       once in the *Interface Specification*, section "Store visibility",
-       and the merge rows are dropped from Section "Memory order". The
+       once in the *Headway-LSU Interface Specification*, Section 8.2,
+       and the merge rows are dropped from Section 9.1. The
        concurrent-event table has rows for a store meeting its line's entry
        in the selection cycle and for two stores of one cycle to one line.
      - assertion ``a_merge_sent`` in ``hw_lsu_csb``, ``dv test
@@ -364,14 +358,17 @@ Microarchitecture Specification*.
        two writes was lost.
      - High
      - The SQ records that the first half was taken and then offers the
-       second half alone. Section "Memory order".
+       second half alone. Section 9.6.
      - ``dv test dr26_split_store_one_free``
    * - DR-27
      - A split load at the ROB head read its first half, and the second page
        then faulted. The first half had already reached the L1D.
      - Medium
-     - The second half is sent first. The first page was translated without
-       a fault by the load's first pass. Section "Memory order".
+     - The second half is sent first, and the first half reads the L1D only
+       after every page of the load has translated at the head without a
+       fault. The second half translates the page of a load that lies in one
+       page, and the probe of DR-28 translates the first page of a load that
+       crosses a page. Section 9.6.
      - ``dv test dr27_split_load_no_l1d``, ``dv test split_fault_second_page``
    * - DR-28
      - A split load that crosses a page was at the ROB head when the DTLB
@@ -383,7 +380,7 @@ Microarchitecture Specification*.
        Its first half then carries the physical page and makes no DTLB
        lookup. A split store translates its first part before its second,
        and a second part in another line sends its own write prefetch.
-       Section "Misaligned accesses".
+       Section 9.6.
      - ``dv test order_split_load_first_page``, ``dv test
        order_split_store_first_page`` and ``dv test
        order_split_store_second_page``
@@ -393,7 +390,7 @@ Microarchitecture Specification*.
        doubleword as ``tval``, although its first byte lies in the same page.
      - Low
      - A fault names the next doubleword only when the second part lies in
-       the next page. Section "Misaligned accesses".
+       the next page. Section 9.6.
      - ``dv test order_split_load_same_page`` and ``dv test
        order_split_store_same_page``
    * - DR-30
@@ -401,8 +398,7 @@ Microarchitecture Specification*.
        returned its result zero-extended, although the bit is defined for
        loads only.
      - Low
-     - The ordering unit uses the bit for split loads only. Section
-       "Operations at the ROB head".
+     - The ordering unit uses the bit for split loads only. Section 9.4.
      - ``dv test order_atomic_unsigned``
    * - DR-31
      - RVWMO: split load S waits behind a head miss, and a younger load Y of
@@ -414,7 +410,7 @@ Microarchitecture Specification*.
      - Each half of a split load is compared with the marked loads in L2 on
        its physical doubleword and byte mask, using the compare of pipe 0.
        The late-port result of a split load makes every younger marked load
-       a squash candidate. Section "Memory order".
+       a squash candidate. Sections 9.2 and 9.6.
      - ``dv test split_load_marks``
    * - S2-1
      - RVTSO: the line of written-back loads X and Y is invalidated in
@@ -426,17 +422,16 @@ Microarchitecture Specification*.
        M that has not executed, is never reported. M then reads a flag
        written after the invalidated data and Y keeps the old data.
      - Medium
-     - The interface rule that the ROB flushes a named load before it
-       retires it can only be met by a path from ``replay_valid_o`` into
-       ``ld_retire_cnt_i`` in the same cycle. The *Interface
-       Specification*, section "ROB", now states that a load named in a
-       cycle is not counted by ``ld_retire_cnt_i`` of that cycle. The
-       testbench ROB cuts its retire counts in the request cycle at the
-       named load and reports a request for a load that is not in flight.
-       The protocol checker asserts that no load is retired in the cycle in
-       which it is named. The interface gives no bound on the flush that
-       follows a request, so that flush is not checked by an assertion. No
-       RTL change.
+     - The interface rule that the ROB flushes a named load before it retires
+       it can only be met by a path from ``replay_valid_o`` into
+       ``ld_retire_cnt_i`` in the same cycle. The *Headway-LSU Interface
+       Specification*, Section 3.6, now states that a load named in a cycle is
+       not counted by ``ld_retire_cnt_i`` of that cycle. The testbench ROB cuts
+       its retire counts in the request cycle at the named load and reports a
+       request for a load that is not in flight. The protocol checker asserts
+       that no load is retired in the cycle in which it is named. The interface
+       gives no bound on the flush that follows a request, so that flush is not
+       checked by an assertion. No RTL change.
      - ``dv test s2_inval_window``, whose write cases name X in the cycle in
        which the ROB would retire it and check that the ROB holds X, that
        the flush from X kills M and Y, and that M and Y retire with the new
@@ -450,7 +445,7 @@ Microarchitecture Specification*.
        a split load runs at the ROB head, so a flush that kills its half
        kills every candidate.
      - Low
-     - The row for the split load half in L2 of pipe 0, shown before the
-       kill of L2, is added to the table of S2 inputs in Section
-       "Violations and recovery". Documentation only, with no RTL change.
+     - The row for the split load half in L2 of pipe 0, shown before the kill
+       of L2, is added to the table of S2 inputs in Section 7.1. Documentation
+       only, with no RTL change.
      - ``dv test split_load_marks``
