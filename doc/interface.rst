@@ -431,16 +431,17 @@ A load or LR is issued once on either load pipe with ``ld_issue_i`` = {LQ
 pointer, base register value, 12-bit signed offset}. The address is base plus
 the sign-extended offset. ``ld_issue_ready_o[p]`` is a flop. It is lowered for
 one cycle whenever the LQ needs pipe *p* to replay a waiting load or to run a
-part of a crossing load at the ROB head, and it is low during reset. The LSU replays loads internally, so a load is never issued
-twice.
+part of a crossing load at the ROB head, and it is low during reset. The LSU
+replays loads internally, so a load is never issued twice.
 
 3.3 Store address and store data
 --------------------------------
 
 A store, SC or AMO is issued once on either store pipe with ``st_issue_i`` =
-{SQ pointer, base, 12-bit signed offset}. ``st_issue_ready_o[p]`` is a flop. It is low in
-every cycle in which the SQ replays a store into pipe *p* after a DTLB miss
-or runs a part of a crossing store at the ROB head, and during reset.
+{SQ pointer, base, 12-bit signed offset}. ``st_issue_ready_o[p]`` is a flop.
+It is low in every cycle in which the SQ replays a store into pipe *p* after a
+DTLB miss or runs a part of a crossing store at the ROB head, and during
+reset.
 
 The store data is given once on either store data port, ``st_data_i`` = {SQ
 pointer, 64-bit register value}. It is always accepted, may come before or
@@ -459,10 +460,11 @@ A load that hits in the L1D, or that is fully contained in one older store
 with data present, writes back in L4, four cycles after issue.
 
 Loads that finish later (miss data), loads that cross a doubleword, and the
-results of LR, SC and AMO use the late port (``late_wb_valid_o``, ``late_wb_o``). The late port has no wakeup and
-is always accepted. Loaded data is zero- or sign-extended to 64 bits. The
-result of an SC is 0 on success and 1 on failure. An AMO returns the old value
-of its memory location, sign-extended for a word AMO.
+results of LR, SC and AMO use the late port (``late_wb_valid_o``,
+``late_wb_o``). The late port has no wakeup and is always accepted. Loaded
+data is zero- or sign-extended to 64 bits. The result of an SC is 0 on success
+and 1 on failure. An AMO returns the old value of its memory location,
+sign-extended for a word AMO.
 
 A load that is not flushed writes back exactly once, on a pipe port or on the
 late port. A writeback also completes the operation in the ROB.
@@ -588,15 +590,15 @@ L3    ``l1d_ld_rsp_valid_i``,      response for every request not killed:
                                    doubleword, miss, or refused
 ===== ============================ =========================================
 
-Every request is followed by exactly one tag transfer in the next cycle on
-the same pipe. A killed request gets no response and takes no MSHR. A hit
-returns the memory contents as of the request's L1 cycle. A miss takes an MSHR and
-is answered later by exactly one miss-data transfer with the same ID, any
-number of cycles later but no earlier than the second cycle after the miss
-response. Miss data may arrive in any order. A refused request (every MSHR
-busy) owes nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed.
-``l1d_idle_i`` is high when no request of this LSU is outstanding in the L1D:
-no miss data, write done or atomic response owed.
+Every request is followed by exactly one tag transfer in the next cycle on the
+same pipe. A killed request gets no response and takes no MSHR. A hit returns
+the memory contents as of the request's L1 cycle. A miss takes an MSHR and is
+answered later by exactly one miss-data transfer with the same ID, any number
+of cycles later but no earlier than the second cycle after the miss response.
+Miss data may arrive in any order. A refused request (every MSHR busy) owes
+nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed. ``l1d_idle_i`` is
+high when no request of this LSU is outstanding in the L1D: no miss data,
+write done or atomic response owed.
 
 The LSU never sends a request whose ID has miss data still owed, and never
 one for a load that is younger than an incomplete barrier (an older FENCE
@@ -668,18 +670,18 @@ response, and the time from acceptance to the done response is bounded only
 by the L1D.
 
 ``l1d_pf_valid_o`` with ``l1d_pf_line_o`` asks for write permission on a line
-ahead of the write. It is a hint that the L1D may drop, with no response.
-Port *k* belongs to store pipe *k*. A store, SC or AMO whose DTLB lookup in
-S1 hits without a fault shows the prefetch of its line in S2 of that pass. A
-store that crosses a doubleword does so when it is issued, or replayed after
-a DTLB miss, for the line of its first byte. Its parts at the ROB head send no prefetch, except a second
-part that lies in another line, which shows the prefetch of its own line on
-port 0 in its S2, the cycle after its DTLB request on port 2. A crossing
-store whose parts share a line therefore sends one prefetch. A prefetch is
-not sent while the L1D is offline (``STATUS[24]`` low), nor when its line
-equals the last line prefetched on the same port. A store that is later
-flushed, or that faults in its second page, may already have sent the
-prefetch of a line that it translated.
+ahead of the write. It is a hint that the L1D may drop, with no response. Port
+*k* belongs to store pipe *k*. A store, SC or AMO whose DTLB lookup in S1 hits
+without a fault shows the prefetch of its line in S2 of that pass. A store
+that crosses a doubleword does so when it is issued, or replayed after a DTLB
+miss, for the line of its first byte. Its parts at the ROB head send no
+prefetch, except a second part that lies in another line, which shows the
+prefetch of its own line on port 0 in its S2, the cycle after its DTLB request
+on port 2. A crossing store whose parts share a line therefore sends one
+prefetch. A prefetch is not sent while the L1D is offline (``STATUS[24]``
+low), nor when its line equals the last line prefetched on the same port. A
+store that is later flushed, or that faults in its second page, may already
+have sent the prefetch of a line that it translated.
 
 4.5 L1D atomics
 ---------------
@@ -687,9 +689,9 @@ prefetch of a line that it translated.
 LR, SC and AMO operations are sent at the ROB head on the atomic channel,
 ``l1d_amo_o`` = {kind, AMO function, size, ``aq``, ``rl``, physical address,
 store data}. The store data is the register value in its low bytes, not
-shifted to the address. The LSU checks the reservation for an SC once, in the
-cycle before it presents the request, so the L1D must fail an SC whose line is
-invalidated or evicted while the request waits for ready. Every accepted
+shifted to the address. The LSU checks the reservation for an SC for the last
+time in the cycle before it presents the request, so the L1D must fail an SC
+whose line is invalidated or evicted while the request waits for ready. Every accepted
 request gets exactly one response (``l1d_amo_rsp_valid_i``, ``l1d_amo_rsp_i``
 = {8 bytes, SC failed}) at least one cycle later. For LR and AMO the data is
 the aligned doubleword that holds the location before the operation. An
@@ -926,9 +928,9 @@ a load that has written back   older load that overlaps   is squashed
 
 A FENCE whose successor set contains R, FENCE.TSO, FENCE.I, and an LR, SC or
 AMO with ``aq`` hold every younger load until they complete. A FENCE whose
-predecessor set contains W, FENCE.TSO, FENCE.I, and every LR, SC and AMO
-sent to the L1D wait at the ROB head until every older store has been
-written to the L1D. An SC without a valid reservation fails at once, without a request.
+predecessor set contains W, FENCE.TSO, FENCE.I, and every LR, SC and AMO sent
+to the L1D wait at the ROB head until every older store has been written to
+the L1D. An SC without a valid reservation fails at once, without a request.
 
 8.3 Two harts
 -------------

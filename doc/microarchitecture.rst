@@ -248,10 +248,10 @@ refill pulse, including one that arrives in its S1 cycle. The SQ chooses up
 to two such stores a cycle, oldest first, and lowers the store issue ready of
 a pipe in the cycle in which it replays into that pipe.
 
-The prefetch is skipped while the L1D is offline and when its line equals
-the last line prefetched by the same pipe. A part of a split store at the
-ROB head prefetches only when it asks for it (Section 9.6). Store data is written into the SQ
-entry in the cycle it arrives, on either data port.
+The prefetch is skipped while the L1D is offline and when its line equals the
+last line prefetched by the same pipe. A part of a split store at the ROB head
+prefetches only when it asks for it (Section 9.6). Store data is written into
+the SQ entry in the cycle it arrives, on either data port.
 
 3.4 Commit and CSB drain
 ------------------------
@@ -421,9 +421,9 @@ would not tell the responses apart.
 ---------------
 
 An SQ entry that leaves the SQ, and a CSB entry that is freed, keeps its
-contents and is not allocated again for at least two cycles. A load that matched the
-entry in search stage 1 therefore still reads the same store in L2 and L3.
-The SQ counts a departed entry as free from the next cycle, and the
+contents and is not allocated again for at least two cycles. A load that
+matched the entry in search stage 1 therefore still reads the same store in L2
+and L3. The SQ counts a departed entry as free from the next cycle, and the
 registered dispatch ready adds the second cycle.
 
 The CSB keeps each freed entry out of its free vector for four cycles, and a

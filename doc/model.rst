@@ -21,12 +21,13 @@ event. Both are checked with rumur, and ``make model`` runs them outside CI.
 1.1 Structure
 ~~~~~~~~~~~~~
 
-Each hart has an LSU with its ROB head, its store queue, a four-entry committed
-store buffer and a reservation, and a private L1D that holds a copy of either
-line and a queue of accepted writes. Memory is one word per line, and every store writes a value that names
-the store, so each load result says which write it read. The build is chosen
-by the constant ``BUILD_TSO``. The model sends the messages in the table below.
-A message that its receiver does not expect stops the run with an assertion.
+Each hart has an LSU with its ROB head, its store queue, a four-entry
+committed store buffer and a reservation, and a private L1D that holds a copy
+of either line and a queue of accepted writes. Memory is one word per line,
+and every store writes a value that names the store, so each load result says
+which write it read. The build is chosen by the constant ``BUILD_TSO``. The
+model sends the messages in the table below. A message that its receiver does
+not expect stops the run with an assertion.
 
 .. list-table:: Messages of the message model
    :header-rows: 1
