@@ -486,6 +486,17 @@ takes the trap and flushes from the faulting operation. The exception causes
 are the RISC-V codes in the table below, and ``tval`` is the virtual address
 of the byte that faulted.
 
+========================== ==== =============================================
+Cause                      Code Raised by
+========================== ==== =============================================
+Load address misaligned    4    LR not naturally aligned
+Load access fault          5    DTLB access fault on a load or LR
+Store address misaligned   6    SC or AMO not naturally aligned
+Store access fault         7    DTLB access fault on a store, SC or AMO
+Load page fault            13   DTLB page fault on a load or LR
+Store page fault           15   DTLB page fault on a store, SC or AMO
+========================== ==== =============================================
+
 An access that crosses a doubleword is performed as two parts at the ROB
 head, the part in the first doubleword and the part in the next. Its
 ``tval`` is the address of its first byte that faults. That is the access
@@ -497,17 +508,6 @@ never writes back. Both pages of a crossing load are translated before
 either part reads the L1D, and at the ROB head a crossing store translates
 its first part before its second, both on DTLB port 2. A crossing load
 writes back only after every older store has been written to the L1D.
-
-========================== ==== =============================================
-Cause                      Code Raised by
-========================== ==== =============================================
-Load address misaligned    4    LR not naturally aligned
-Load access fault          5    DTLB access fault on a load or LR
-Store address misaligned   6    SC or AMO not naturally aligned
-Store access fault         7    DTLB access fault on a store, SC or AMO
-Load page fault            13   DTLB page fault on a load or LR
-Store page fault           15   DTLB page fault on a store, SC or AMO
-========================== ==== =============================================
 
 3.6 ROB
 -------
