@@ -374,9 +374,9 @@ Type            Bits  Contents
 ``xdata_t``     64    register value or doubleword
 =============== ===== ==================================================
 
-Valid/ready channels follow the usual rule: a transfer takes place in a cycle
-in which both are high, valid never depends on ready, and a valid that is not
-taken stays high with its payload unchanged.
+A valid/ready channel transfers in a cycle in which both are high. Valid
+never depends on ready, and a valid that is not taken stays high with its
+payload unchanged.
 
 3. Core-side protocols
 ======================
@@ -597,8 +597,8 @@ answered later by exactly one miss-data transfer with the same ID, any number
 of cycles later but no earlier than the second cycle after the miss response.
 Miss data may arrive in any order. A refused request (every MSHR busy) owes
 nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed. ``l1d_idle_i`` is
-high when no request of this LSU is outstanding in the L1D: no miss data,
-write done or atomic response owed.
+high when no request of this LSU is outstanding in the L1D, so that no miss
+data, write done or atomic response is owed.
 
 The LSU never sends a request whose ID has miss data still owed, and never
 one for a load that is younger than an incomplete barrier (an older FENCE

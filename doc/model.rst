@@ -60,9 +60,9 @@ is unsent and of its line, in RVTSO, and otherwise allocates an entry. A new
 entry is held back until a release rule makes it ready. That rule can fire in
 any state, and it stands for the idle, age, full-mask, load-wait and drain
 conditions of the hold-back, whose counters would multiply the states. The
-conditions that follow from the queue alone are exact: an allocation makes
-every older entry ready in RVTSO, and every entry once fewer than two are
-free. The send candidate is the oldest ready entry in RVWMO, passing older
+conditions that follow from the queue alone are exact. An allocation makes
+every older entry ready in RVTSO, and every entry is ready once fewer than
+two are free. The send candidate is the oldest ready entry in RVWMO, passing older
 entries that are held back, and the oldest unsent entry once it is ready in
 RVTSO. Selection and acceptance by the L1D are one step.
 
@@ -363,8 +363,8 @@ The RVTSO squash acts one cycle after the invalidation search, so it must not
 name a load that retires in the search cycle. Every load that the ROB retires
 in that cycle is left out of the squash and may retire, because its value was
 current until the invalidation. The ROB-head exemption alone is not enough
-once more than one load retires a cycle: the second load is squashed after it
-has retired and the ROB is asked to replay a retired operation (``T_LL``).
+once more than one load retires a cycle, because the second load is squashed
+after it has retired and the ROB is asked to replay a retired operation (``T_LL``).
 Constant ``RETIRING_EXEMPT``.
 
 3.7 Split store completion
