@@ -21,8 +21,8 @@ asserted asynchronously and released synchronously to ``clk_i``. Every port is
 sampled and driven on the rising edge of ``clk_i``.
 
 The memory model is chosen by the top-level parameter ``MemModel`` of type
-``hw_lsu_pkg::mem_model_e``. The two builds differ only in the rules of
-Section 8.
+``hw_lsu_pkg::mem_model_e``, ``MM_RVWMO`` (the default) or ``MM_RVTSO``. The
+two builds differ only in the rules of Section 8.
 
 The sizes in the table below are package parameters of ``hw_lsu_pkg``. The
 five depths can be set by the defines ``HW_LSU_LQ_DEPTH``,
