@@ -603,17 +603,17 @@ is registered and then runs in the steps below.
    a set, the load's entry gets a new set number. If one has a set, the other
    joins it. If both have sets, the entry with the larger number takes the
    smaller one. Nothing is written when both already share a set.
-#. Second write, only for a new set, in which the store's entry gets the same
-   number. The predictor raises its hold again in the decide cycle.
+#. Second write, only for a new set whose load and store have different SSIT
+   entries, in which the store's entry gets the same number. The predictor raises its hold again in the decide cycle.
 
 Each write cycle writes all four copies, and the registered dispatch ready is
 low in every write cycle, so no slot reads the RAM then. The D1 stage of a
 group dispatched in the read cycle runs in the decide cycle on copies of its
 own. Dispatch is therefore held for one cycle per write, that is one cycle
-when a set is joined or merged and two for a new set, plus one cycle when the
-read found fewer than two idle copies. New set numbers come from a counter
-that wraps at ``LFST_DEPTH``. One training request waits while another runs,
-and a request that arrives while one is waiting is dropped.
+when a set is joined or merged and two for a new set of two entries, plus one
+cycle when the read found fewer than two idle copies. New set numbers come
+from a counter that wraps at ``LFST_DEPTH``. One training request waits while
+another runs, and a request that arrives while one is waiting is dropped.
 
 6.5 Clearing
 ------------
