@@ -604,7 +604,8 @@ is registered and then runs in the steps below.
    joins it. If both have sets, the entry with the larger number takes the
    smaller one. Nothing is written when both already share a set.
 #. Second write, only for a new set whose load and store have different SSIT
-   entries, in which the store's entry gets the same number. The predictor raises its hold again in the decide cycle.
+   entries, in which the store's entry gets the same number. The predictor
+   raises its hold again in the decide cycle.
 
 Each write cycle writes all four copies, and the registered dispatch ready is
 low in every write cycle, so no slot reads the RAM then. The D1 stage of a
