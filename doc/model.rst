@@ -1,5 +1,10 @@
-Protocol models
-===============
+.. =============================================================================
+.. model.rst : Headway-LSU Murphi message and pipeline models
+.. =============================================================================
+
+============================
+Headway-LSU Protocol Models
+============================
 
 The ordering and replay rules of the LSU are model-checked in Murphi before
 their RTL is trusted. Two models are kept in ``model/``, both at the smallest
@@ -16,12 +21,13 @@ event. Both are checked with rumur, and ``make model`` runs them outside CI.
 1.1 Structure
 ~~~~~~~~~~~~~
 
-Each hart has an LSU with its ROB head, its store queue, a four-entry committed
-store buffer and a reservation, and a private L1D that holds a copy of either
-line and a queue of accepted writes. Memory is one word per line, and every store writes a value that names
-the store, so each load result says which write it read. The build is chosen
-by the constant ``BUILD_TSO``. The model sends the messages in the table below.
-A message that its receiver does not expect stops the run with an assertion.
+Each hart has an LSU with its ROB head, its store queue, a four-entry
+committed store buffer and a reservation, and a private L1D that holds a copy
+of either line and a queue of accepted writes. Memory is one word per line,
+and every store writes a value that names the store, so each load result says
+which write it read. The build is chosen by the constant ``BUILD_TSO``. The
+model sends the messages in the table below. A message that its receiver does
+not expect stops the run with an assertion.
 
 .. list-table:: Messages of the message model
    :header-rows: 1
@@ -54,9 +60,9 @@ is unsent and of its line, in RVTSO, and otherwise allocates an entry. A new
 entry is held back until a release rule makes it ready. That rule can fire in
 any state, and it stands for the idle, age, full-mask, load-wait and drain
 conditions of the hold-back, whose counters would multiply the states. The
-conditions that follow from the queue alone are exact: an allocation makes
-every older entry ready in RVTSO, and every entry once fewer than two are
-free. The send candidate is the oldest ready entry in RVWMO, passing older
+conditions that follow from the queue alone are exact. An allocation makes
+every older entry ready in RVTSO, and every entry is ready once fewer than
+two are free. The send candidate is the oldest ready entry in RVWMO, passing older
 entries that are held back, and the oldest unsent entry once it is ready in
 RVTSO. Selection and acceptance by the L1D are one step.
 
@@ -334,8 +340,9 @@ Constant ``SPLIT_AT_S1``.
 Miss data must not be lost when it arrives in the load's L4 cycle, before the
 LQ entry is in WAIT_MISS. The entry drops it, clears the owed bit, and then
 parks in WAIT_MISS for data that never comes (``T_LL``). The L1D contract of
-the interface specification prevents this, because miss data comes no earlier
-than the second cycle after the miss response (constant ``FILL_GAP``). The
+the *Headway-LSU Interface Specification*, Section 4.2, prevents this,
+because miss data comes no earlier than the second cycle after the miss
+response (constant ``FILL_GAP``). The
 model also keeps a second guard: L4 parks a load in WAIT_MISS only while its
 index still owes a response and no miss data for it arrives that cycle, and
 otherwise makes it ready to replay (``MISS_RETEST``). The model fails only
@@ -356,8 +363,8 @@ The RVTSO squash acts one cycle after the invalidation search, so it must not
 name a load that retires in the search cycle. Every load that the ROB retires
 in that cycle is left out of the squash and may retire, because its value was
 current until the invalidation. The ROB-head exemption alone is not enough
-once more than one load retires a cycle: the second load is squashed after it
-has retired and the ROB is asked to replay a retired operation (``T_LL``).
+once more than one load retires a cycle, because the second load is squashed
+after it has retired and the ROB is asked to replay a retired operation (``T_LL``).
 Constant ``RETIRING_EXEMPT``.
 
 3.7 Split store completion
@@ -383,6 +390,7 @@ otherwise wake at once and replay in every cycle until an MSHR frees.
 A store from the SQ never merges into a CSB entry that is loaded into the
 write stage in the same cycle. It allocates a new entry instead. The entry is
 still open at the start of that cycle, so a merge would be lost from the write.
+Constant ``MERGE_SKIPS_WRITE``.
 
 3.10 CSB drain
 ~~~~~~~~~~~~~~
@@ -398,8 +406,8 @@ decided.
 An invalidation or eviction of a line whose write the L1D has accepted but
 not yet performed can be shown before that write's done response. The rule
 that a done response comes first counts from the cycle in which the write is
-performed. The model passes with this reading, which the *Interface
-Specification*, section "L1D writes", now states.
+performed. The model passes with this reading, which the *Headway-LSU
+Interface Specification*, Section 4.4, now states.
 
 In RVTSO only the youngest entry can be held back, because an allocation
 makes every older entry ready. The oldest ready entry is then the oldest
@@ -432,10 +440,11 @@ freed CSB entry out of allocation for four cycles, for the registered load
 wait of the hold-back, so the model's two cycles is the weaker case.
 
 The stale-LFST protections overlap in the model. With the age check of a
-dependence removed alone, the clearing of LFST entries whose store is gone
-still prevents a wait on a younger store. With the clearing, the dropped D1
-writes of killed stores and the age check all removed, a load waits on a
-younger store (``T_BRANCH_SET``).
+dependence (``LFST_AGE_CHECK``) removed alone, the clearing of LFST entries
+whose store is gone (``LFST_CLEAN``) still prevents a wait on a younger
+store. With the clearing, the dropped D1 writes of killed stores
+(``LFST_DROP_KILL``) and the age check all removed, a load waits on a younger
+store (``T_BRANCH_SET``).
 
 The ROB-head exemption (``HEAD_EXEMPT``) is not shown to be needed in either
 model. It protects forward progress under repeated invalidations, and the
