@@ -5,8 +5,10 @@
 module hw_lsu_fv_lq
   import hw_lsu_pkg::*;
 #(
-    parameter bit          CheckBound  = 1'b0,
-    parameter int unsigned RetireBound = 4
+    parameter bit          CheckBound    = 1'b0,
+    parameter bit          CheckWait     = 1'b0,
+    parameter int unsigned RetireBound   = 4,
+    parameter int unsigned ReadyReturns  = 1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -37,7 +39,8 @@ module hw_lsu_fv_lq
     input logic                         fill_valid_i,
     input l1d_fill_t                    fill_i,
     input late_req_t                    late_req_i,
-    input logic                         head_done_i
+    input logic                         head_done_i,
+    input lq_idx_t                      track_i
 );
 
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
@@ -365,15 +368,17 @@ module hw_lsu_fv_lq
   // RetireBound-th cycle (environment bound), and the pipe returns only
   // loads that it carries (microarchitecture)
   always_comb begin
+    if (CheckBound || CheckWait) begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (l4_i[p].valid) begin
+          assume (u_dut.valid_q[l4_i[p].lq_ptr.idx] && u_dut.in_pipe_q[l4_i[p].lq_ptr.idx]);
+        end
+      end
+    end
     if (CheckBound) begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (done_at_head[i] && (32'(head_wait_q[i]) + 1 >= RetireBound)) begin
           assume ((retire_cnt_i != '0) || (flush_valid_i && (flush_pos_i == '0)));
-        end
-      end
-      for (int p = 0; p < LD_PIPES; p++) begin
-        if (l4_i[p].valid) begin
-          assume (u_dut.valid_q[l4_i[p].lq_ptr.idx] && u_dut.in_pipe_q[l4_i[p].lq_ptr.idx]);
         end
       end
     end
@@ -407,12 +412,155 @@ module hw_lsu_fv_lq
     end
   end
 
+  // ===========================================================================
+  // Ready load behind older ones, and the miss wait
+  // ===========================================================================
+
+  // Each older load can take one replay slot for its ready state at the start
+  // and one for each of its ReadyReturns returns, and every cycle in which the
+  // tracked load waits uses at least one of those slots
+  localparam int unsigned ReadyBound = (LQ_DEPTH - 1) * (ReadyReturns + 1);
+
+  typedef logic [7:0] ready_cnt_t;
+  typedef logic [1:0] return_cnt_t;
+
+  lq_idx_t                    track_q;
+  entry_vec_t                 candidate_q;
+  entry_vec_t                 older;
+  entry_vec_t                 returned;
+  entry_vec_t                 counted;
+  entry_vec_t                 miss_parked;
+  entry_vec_t                 fill_woken_q;
+  return_cnt_t [LQ_DEPTH-1:0] returns_q;
+  return_cnt_t [LQ_DEPTH-1:0] returns_now;
+  ready_cnt_t                 ready_wait_q;
+  ready_cnt_t                 slots_left;
+  logic                       tracked_ready;
+  logic                       tracked_picked_q;
+
+  // The tracked load is any entry, fixed for the run
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      track_q <= track_i;
+    end
+  end
+
+  assign tracked_ready = candidate[track_q];
+
+  // Older live loads, and the returns to the ready state counted against the
+  // tracked load's wait
+  always_comb begin
+    slots_left = '0;
+    for (int j = 0; j < LQ_DEPTH; j++) begin
+      older[j]       = ref_valid_q[j] && (entry_age[j] < entry_age[track_q]);
+      returned[j]    = candidate[j] && !candidate_q[j];
+      counted[j]     = tracked_ready && (ready_wait_q != '0) && returned[j] && older[j];
+      returns_now[j] = returns_q[j] + return_cnt_t'(counted[j]);
+      miss_parked[j] = parked[j] && (u_dut.wait_q[j] == WAIT_MISS);
+      if (older[j]) begin
+        slots_left = slots_left + ready_cnt_t'(ReadyReturns) - ready_cnt_t'(returns_now[j])
+                   + ready_cnt_t'(candidate[j]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_q      <= '0;
+      returns_q        <= '0;
+      ready_wait_q     <= '0;
+      tracked_picked_q <= 1'b0;
+      fill_woken_q     <= '0;
+    end else begin
+      candidate_q      <= candidate;
+      tracked_picked_q <= u_dut.replay_pick[track_q];
+      fill_woken_q     <= miss_parked & {LQ_DEPTH{u_dut.fill_use}}
+                        & (entry_vec_t'(1) << u_dut.fill_idx);
+      if (tracked_ready) begin
+        ready_wait_q <= ready_wait_q + ready_cnt_t'(1);
+        returns_q    <= returns_now;
+      end else begin
+        ready_wait_q <= '0;
+        returns_q    <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (CheckWait) begin
+      assume (32'(track_i) < LQ_DEPTH);
+
+      // An older load comes back ready at most ReadyReturns times while the
+      // tracked load waits (environment bound)
+      for (int j = 0; j < LQ_DEPTH; j++) begin
+        if (tracked_ready && (ready_wait_q != '0) && older[j] &&
+            (32'(returns_q[j]) >= ReadyReturns)) begin
+          assume (!returned[j]);
+        end
+      end
+
+      // A pass parks on miss data only after a miss response, which owes the
+      // index its data, and a miss is never reported for an index that is
+      // still owed data (microarchitecture, Section 4.2)
+      for (int p = 0; p < LD_PIPES; p++) begin
+        if (l4_i[p].valid && !l4_i[p].done && (l4_i[p].wait_reason == WAIT_MISS)) begin
+          assume (l4_i[p].owed_set && !l4_i[p].exc && !l4_i[p].split);
+        end
+        if (l4_i[p].owed_set) begin
+          assume (!u_dut.owed_q[l4_i[p].lq_ptr.idx]);
+        end
+      end
+
+      // Miss data answers a miss (Section 4.2)
+      if (fill_valid_i && l1d_online_i) begin
+        assume (u_dut.owed_q[fill_i.id]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (CheckWait && !init_q && rst_ni) begin
+      // Property 5: a ready load that is not the oldest is picked within
+      // ReadyBound cycles and offered for replay in the cycle after its pick
+      if (tracked_ready) begin
+        assert (ready_wait_q + slots_left <= ready_cnt_t'(ReadyBound));
+        assert (ready_wait_q <= ready_cnt_t'(ReadyBound));
+      end
+      if (tracked_picked_q) begin
+        assert ((replay[0].valid && !replay[0].half && (replay[0].lq_ptr.idx == track_q))
+                || (replay[1].valid && (replay[1].lq_ptr.idx == track_q)));
+      end
+      for (int j = 0; j < LQ_DEPTH; j++) begin
+        assert (32'(returns_q[j]) <= ReadyReturns);
+        if (ready_wait_q == '0) begin
+          assert (returns_q[j] == '0);
+        end
+      end
+      if (ready_wait_q != '0) begin
+        assert (candidate_q[track_q]);
+      end
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        // Property 5: a load parked on miss data has its index owed, so the
+        // L1D's miss-data bound applies, and it leaves the wait in the cycle
+        // after its miss data is taken
+        if (miss_parked[i]) begin
+          assert (u_dut.owed_q[i]);
+        end
+        if (fill_woken_q[i]) begin
+          assert (!u_dut.valid_q[i] || u_dut.ready_q[i] || u_dut.done_q[i]);
+        end
+      end
+    end
+  end
+
   // Reachability of the cases the properties speak about
   always_ff @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       cover (ref_count == (LQ_IDX_W + 1)'(LQ_DEPTH));
       cover (flush_q && (ref_killed_q != '0) && (ref_count > 1) && (ref_head_q.wrap != ref_tail_q.wrap));
       cover (retire_cnt_i == 3'd4);
+      cover (tracked_ready && (ready_wait_q == 8'd2) && (candidate_q & older & ~candidate) != '0);
+      cover (fill_woken_q != '0);
     end
   end
 

@@ -5,6 +5,7 @@
 [tasks]
 prove
 bound
+wait
 cover
 
 [options]
@@ -12,6 +13,8 @@ prove: mode prove
 prove: depth 3
 bound: mode prove
 bound: depth 3
+wait: mode prove
+wait: depth 3
 cover: mode cover
 cover: depth 20
 
@@ -22,6 +25,7 @@ smtbmc yices
 prove: read_slang -D SYNTHESIS -D HW_LSU_LQ_DEPTH=8 -D HW_LSU_SQ_DEPTH=9 -D HW_LSU_CSB_DEPTH=4 -D HW_LSU_SSIT_DEPTH=16 -D HW_LSU_LFST_DEPTH=4 -f rtl/hw_lsu.f formal/hw_lsu_fv_lq.sv --top hw_lsu_fv_lq
 cover: read_slang -D SYNTHESIS -D HW_LSU_LQ_DEPTH=8 -D HW_LSU_SQ_DEPTH=9 -D HW_LSU_CSB_DEPTH=4 -D HW_LSU_SSIT_DEPTH=16 -D HW_LSU_LFST_DEPTH=4 -f rtl/hw_lsu.f formal/hw_lsu_fv_lq.sv --top hw_lsu_fv_lq
 bound: read_slang -D SYNTHESIS -D HW_LSU_LQ_DEPTH=8 -D HW_LSU_SQ_DEPTH=9 -D HW_LSU_CSB_DEPTH=4 -D HW_LSU_SSIT_DEPTH=16 -D HW_LSU_LFST_DEPTH=4 -f rtl/hw_lsu.f formal/hw_lsu_fv_lq.sv --top hw_lsu_fv_lq -G CheckBound=1
+wait: read_slang -D SYNTHESIS -D HW_LSU_LQ_DEPTH=8 -D HW_LSU_SQ_DEPTH=9 -D HW_LSU_CSB_DEPTH=4 -D HW_LSU_SSIT_DEPTH=16 -D HW_LSU_LFST_DEPTH=4 -f rtl/hw_lsu.f formal/hw_lsu_fv_lq.sv --top hw_lsu_fv_lq -G CheckWait=1
 prep -top hw_lsu_fv_lq
 
 [files]
