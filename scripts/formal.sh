@@ -12,17 +12,21 @@ limit=${FORMAL_TIMEOUT:-600}
 
 # Proof list: name, sby file, task, method, depth
 proofs=(
-  "csb_wmo   csb.sby wmo       pdr         -"
-  "csb_tso   csb.sby tso       pdr         -"
-  "bound_wmo csb.sby bound_wmo k-induction 3"
-  "bound_tso csb.sby bound_tso k-induction 3"
-  "sq        sq.sby  prove     k-induction 3"
-  "sq_bound  sq.sby  bound     k-induction 3"
-  "lq        lq.sby  prove     k-induction 3"
-  "lq_bound  lq.sby  bound     k-induction 3"
-  "fwd       fwd.sby prove     k-induction 6"
-  "sq_cover  sq.sby  cover     cover       24"
-  "lq_cover  lq.sby  cover     cover       20"
+  "csb_wmo   csb.sby   wmo       pdr         -"
+  "csb_tso   csb.sby   tso       pdr         -"
+  "bound_wmo csb.sby   bound_wmo k-induction 3"
+  "bound_tso csb.sby   bound_tso k-induction 3"
+  "sq        sq.sby    prove     k-induction 3"
+  "sq_bound  sq.sby    bound     k-induction 3"
+  "lq        lq.sby    prove     k-induction 3"
+  "lq_bound  lq.sby    bound     k-induction 3"
+  "lq_wait   lq.sby    wait      k-induction 3"
+  "order_wmo order.sby bound     pdr         -"
+  "order_tso order.sby bound_tso pdr         -"
+  "fwd       fwd.sby   prove     k-induction 6"
+  "sq_cover  sq.sby    cover     cover       24"
+  "lq_cover  lq.sby    cover     cover       20"
+  "ord_cover order.sby cover     cover       20"
 )
 
 # A missing tool fails the run
