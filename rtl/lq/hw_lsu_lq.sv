@@ -776,4 +776,12 @@ module hw_lsu_lq
   end
 `endif
 
+  // A load parked on miss data has its index owed, so the L1D's miss-data
+  // bound ends its wait
+  for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_assert_miss
+    `HW_ASSERT_NEVER(a_miss_owed,
+                     valid_q[i] && !done_q[i] && !ready_q[i] && !in_pipe_q[i]
+                     && (wait_q[i] == WAIT_MISS) && !owed_q[i])
+  end
+
 endmodule

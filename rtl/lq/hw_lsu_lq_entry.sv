@@ -488,5 +488,6 @@ module hw_lsu_lq_entry
   `HW_ASSERT_NEVER(a_searched_virtual, searched_q && !translated_q)
   `HW_ASSERT_NEVER(a_head_done_idle, head_done_i && !(valid_q && !done_q && (wait_q == WAIT_HEAD)))
   `HW_ASSERT_NEVER(a_mark_tso, TSO && mark_q)
+  `HW_ASSERT(a_fill_unparks, fill_i && miss_waiting |=> !valid_q || ready_q || done_q)
 
 endmodule

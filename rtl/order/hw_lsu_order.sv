@@ -575,4 +575,33 @@ module hw_lsu_order
   `HW_COVER(c_sc_lost_when_armed, (state_q == ORD_ARM) && (op_q.op == OP_SC) && !armed_sc_ok)
   `HW_COVER(c_arm_cancelled, (state_q == ORD_ARM) && op_killed)
 
+`ifndef SYNTHESIS
+  // Cycles of a head operation's wait that are not spent on an input
+  localparam int unsigned HeadOwnBound = 7;
+
+  logic       head_waiting;
+  logic       head_fault;
+  logic       head_drains;
+  logic       head_input_wait;
+  logic [3:0] head_own_q;
+
+  assign head_waiting = lq_at_head && lq_head_i.at_head && !lq_head_i.split;
+  assign head_fault = lq_head_i.exc || (lq_atomic_sq && sq_at_head && sq_head_i.exc);
+  assign head_drains = !head_fault && !((lq_head_i.op == OP_FENCE) && !fence_drain);
+  assign head_input_wait = (head_drains && !(drained && l1d_online_i))
+                        || (lq_atomic_sq && !sq_ready)
+                        || ((state_q == ORD_REQ) && !amo_ready_i)
+                        || ((state_q == ORD_RSP) && !amo_rsp_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_own_q <= '0;
+    end else begin
+      head_own_q <= (head_waiting && !head_flushed) ? head_own_q + 4'(!head_input_wait) : '0;
+    end
+  end
+`endif
+
+  `HW_ASSERT(a_head_own_bound, head_waiting |-> (32'(head_own_q) < HeadOwnBound))
+
 endmodule
