@@ -77,6 +77,72 @@ class tb_cfg;
   // ---------------------------------------------------------------------------
   int unsigned hang_cycles        = 4000;
 
+  // ---------------------------------------------------------------------------
+  // End-to-end progress bound
+  // ---------------------------------------------------------------------------
+  // A channel that stalls at random in a share of the cycles has no hard
+  // bound. It is taken as ready within stall_cap cycles when the share is at
+  // most stall_pct_max, because a run of 64 stalls at 50% then has a chance
+  // below 1e-19 per cycle.
+  int unsigned stall_cap          = 64;
+  int unsigned stall_pct_max      = 50;
+  int unsigned flush_bound        = 8;
+
+  function void stall_check(string knob, int unsigned pct, inout string why);
+    if (why == "" && pct > stall_pct_max) begin
+      why = $sformatf("%s is %0d%%, above the %0d%% taken as bounded", knob, pct, stall_pct_max);
+    end
+  endfunction
+
+  // Dispatch to retirement or flush, as composed in the Interface
+  // Specification, Section 9.5, or 0 with the reason when a knob lies outside
+  // its environment bound
+  function int unsigned e2e_bound(output string why);
+    int unsigned issue;
+    int unsigned pass;
+    int unsigned walk;
+    int unsigned miss;
+    int unsigned done;
+    int unsigned drain;
+    int unsigned head;
+    int unsigned retire;
+    int unsigned per_op;
+
+    why = "";
+    if (replay_delay_max > flush_bound) begin
+      why = $sformatf("replay_delay_max is %0d, beyond F = %0d", replay_delay_max, flush_bound);
+      return 0;
+    end
+    stall_check("retire_stall_pct", retire_stall_pct, why);
+    stall_check("issue_idle_pct", issue_idle_pct, why);
+    stall_check("fill_idle_pct", fill_idle_pct, why);
+    stall_check("wr_stall_pct", wr_stall_pct, why);
+    stall_check("amo_stall_pct", amo_stall_pct, why);
+    if (why != "") return 0;
+
+    // Environment bounds (symbols of Section 9.5)
+    issue  = 2 + ((issue_delay_max > data_delay_max) ? issue_delay_max : data_delay_max)
+           + stall_cap + LQ_DEPTH + SQ_DEPTH;
+    walk   = walk_max + 1;
+    miss   = ((fill_long_pct != 0 && fill_long_max > fill_max) ? fill_long_max : fill_max)
+           + 1 + stall_cap + mshr_count;
+    done   = ((wr_hold_depth > wr_queue_depth) ? wr_hold_depth : wr_queue_depth)
+           * (wr_max + line_fetch);
+    retire = stall_cap + rob_capacity;
+
+    // Per operation, from the cycle in which it is the oldest LSU operation
+    // not retired, largest kind first (a load that crosses a doubleword)
+    pass   = 8;
+    drain  = 80 + SQ_DEPTH * (stall_cap + done);
+    head   = 7 + stall_cap + amo_max;
+    per_op = issue + 2 * walk + drain + LQ_DEPTH * (miss + pass) + 2 * miss + 6 * pass
+           + 2 * retire + flush_bound;
+    if (issue + walk + 2 * pass + drain + head + retire > per_op) begin
+      per_op = issue + walk + 2 * pass + drain + head + retire;
+    end
+    return (LQ_DEPTH + SQ_DEPTH) * per_op;
+  endfunction
+
   // Every model ready every cycle, for throughput targets
   function void set_ideal();
     disp_slot_pct    = 100;

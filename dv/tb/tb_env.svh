@@ -35,8 +35,9 @@ class tb_env;
 
   function new(tb_cfg cfg, int unsigned seed);
     tb_random streams[7];
-    this.cfg  = cfg;
-    this.seed = seed;
+    this.cfg     = cfg;
+    this.seed    = seed;
+    tb_bound_cfg = cfg;
     foreach (streams[i]) streams[i] = new(seed, i);
     rng                 = streams[0];
     pt                  = new();

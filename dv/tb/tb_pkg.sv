@@ -300,4 +300,7 @@ package tb_pkg;
   `include "tb_trace.svh"
   `include "tb_env.svh"
 
+  // Knobs of the running environment, read by the end-to-end bound check
+  tb_cfg tb_bound_cfg;
+
 endpackage

@@ -430,4 +430,91 @@ module tb_protocol_checker
 
   // verilog_format: on
 
+  // ===========================================================================
+  // End-to-end progress bound
+  // ===========================================================================
+  // Every operation accepted at dispatch is retired or flushed within the
+  // bound of the Interface Specification, Section 9.5, computed from the
+  // test's knobs. Only the oldest open operation is checked, because it was
+  // dispatched first and so has waited longest.
+
+  typedef struct {
+    rob_id_t rob_id;
+    longint  cycle;
+  } e2e_op_t;
+
+  e2e_op_t     e2e_open[$];
+  longint      e2e_now;
+  int unsigned e2e_bound;
+  longint      e2e_longest;
+  string       e2e_skip;
+  bit          e2e_off;
+
+  initial begin
+    e2e_now     = 0;
+    e2e_bound   = 0;
+    e2e_longest = 0;
+    e2e_off     = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    e2e_now++;
+    if (!rst_ni) begin
+      e2e_open.delete();
+    end else begin
+      // A test may move a knob outside its bound at any time, and the check
+      // then stays off for the rest of the test
+      if (!e2e_off) begin
+        e2e_skip  = "no testbench environment";
+        e2e_bound = (tb_bound_cfg != null) ? tb_bound_cfg.e2e_bound(e2e_skip) : 0;
+        if (e2e_bound == 0) begin
+          e2e_off = 1'b1;
+          tb_info($sformatf("end-to-end bound not checked in this test: %s", e2e_skip));
+        end
+      end
+
+      // Retired operations have fallen behind the ROB head
+      while (e2e_open.size() > 0 &&
+             rob_age_tb(e2e_open[0].rob_id, rob_head_id_i) >= ROB_IDS / 2) begin
+        void'(e2e_open.pop_front());
+      end
+
+      // A flush kills the youngest operations
+      if (flush_valid_i) begin
+        while (e2e_open.size() > 0 &&
+               tb_killed(e2e_open[e2e_open.size()-1].rob_id, flush_rob_id_i, rob_head_id_i)) begin
+          void'(e2e_open.pop_back());
+        end
+      end
+
+      if (|disp_valid_i && disp_ready_o && !flush_valid_i) begin
+        for (int k = 0; k < DISP_WIDTH; k++) begin
+          if (disp_valid_i[k]) e2e_open.push_back('{rob_id: disp_slot_i[k].rob_id, cycle: e2e_now});
+        end
+      end
+
+      if (e2e_open.size() > 0) begin
+        longint waited;
+        waited = e2e_now - e2e_open[0].cycle;
+        if (waited > e2e_longest) e2e_longest = waited;
+        if (!e2e_off && waited > longint'(e2e_bound)) begin
+          tb_error($sformatf("rob %0d dispatched %0d cycles ago is neither retired nor flushed, bound %0d",
+                             e2e_open[0].rob_id, waited, e2e_bound));
+          void'(e2e_open.pop_front());
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned rob_age_tb(rob_id_t id, rob_id_t head);
+    return int'(rob_id_t'(id - head));
+  endfunction
+
+  final begin
+    if (!e2e_off) begin
+      $display("INFO  end-to-end: longest wait %0d cycles from dispatch to retirement or flush, bound %0d",
+               e2e_longest, e2e_bound);
+    end
+  end
+
 endmodule
