@@ -7,6 +7,7 @@ module hw_lsu_fv_lq
 #(
     parameter bit          CheckBound    = 1'b0,
     parameter bit          CheckWait     = 1'b0,
+    parameter bit          CheckPipe     = 1'b0,
     parameter int unsigned RetireBound   = 4,
     parameter int unsigned ReadyReturns  = 1
 ) (
@@ -40,7 +41,9 @@ module hw_lsu_fv_lq
     input l1d_fill_t                    fill_i,
     input late_req_t                    late_req_i,
     input logic                         head_done_i,
-    input lq_idx_t                      track_i
+    input lq_idx_t                      track_i,
+    input logic        [  LD_PIPES-1:0] issue_valid_i,
+    input lq_idx_t     [  LD_PIPES-1:0] issue_idx_i
 );
 
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
@@ -368,7 +371,7 @@ module hw_lsu_fv_lq
   // RetireBound-th cycle (environment bound), and the pipe returns only
   // loads that it carries (microarchitecture)
   always_comb begin
-    if (CheckBound || CheckWait) begin
+    if (CheckBound || CheckWait || CheckPipe) begin
       for (int p = 0; p < LD_PIPES; p++) begin
         if (l4_i[p].valid) begin
           assume (u_dut.valid_q[l4_i[p].lq_ptr.idx] && u_dut.in_pipe_q[l4_i[p].lq_ptr.idx]);
@@ -487,9 +490,8 @@ module hw_lsu_fv_lq
   end
 
   always_comb begin
+    assume (32'(track_i) < LQ_DEPTH);
     if (CheckWait) begin
-      assume (32'(track_i) < LQ_DEPTH);
-
       // An older load comes back ready at most ReadyReturns times while the
       // tracked load waits (environment bound)
       for (int j = 0; j < LQ_DEPTH; j++) begin
@@ -549,6 +551,121 @@ module hw_lsu_fv_lq
         if (fill_woken_q[i]) begin
           assert (!u_dut.valid_q[i] || u_dut.ready_q[i] || u_dut.done_q[i]);
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Load pipe model
+  // ===========================================================================
+
+  // Each pipe carries a replayed or newly issued load from L0 to L4, so that
+  // a load comes back to the LQ exactly four cycles after its L0. The L4
+  // outcome stays free. No split load runs, so pipe 0 takes no half. A load
+  // picked in cycle t is ready again in t + 6 at the earliest, and two
+  // loads are picked a cycle, so the LQ_DEPTH - 1 older loads hold off a
+  // ready load for fewer than LQ_DEPTH / 2 cycles. This holds only while
+  // LQ_DEPTH - 1 < 12, and not at the full LQ depth.
+  localparam int unsigned PipeBound = LQ_DEPTH / 2;
+
+  typedef struct packed {
+    logic    valid;
+    lq_idx_t idx;
+  } stage_t;
+
+  stage_t     [LD_PIPES-1:0][4:1] stage_q;
+  stage_t     [LD_PIPES-1:0]      stage_l0;
+  entry_vec_t                     issued_q;
+  entry_vec_t                     issued_set;
+  entry_vec_t                     alloc_mask;
+
+  function automatic logic [2:0] pass_count(int unsigned j);
+    pass_count = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      for (int k = 1; k <= 4; k++) begin
+        pass_count = pass_count + 3'(stage_q[p][k].valid && (stage_q[p][k].idx == lq_idx_t'(j)));
+      end
+    end
+  endfunction
+
+  always_comb begin
+    issued_set = '0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      stage_l0[p].valid = replay[p].valid || (issue_valid_i[p] && issue_ready[p]);
+      stage_l0[p].idx   = replay[p].valid ? replay[p].lq_ptr.idx : issue_idx_i[p];
+      if (issue_valid_i[p] && issue_ready[p]) begin
+        issued_set[issue_idx_i[p]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q  <= '0;
+      issued_q <= '0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        stage_q[p][1] <= stage_l0[p];
+        for (int k = 2; k <= 4; k++) begin
+          stage_q[p][k] <= stage_q[p][k-1];
+        end
+      end
+      issued_q <= (issued_q | issued_set) & ~alloc_mask;
+    end
+  end
+
+  always_comb begin
+    alloc_mask = '0;
+    for (int k = 0; k < DISP_WIDTH; k++) begin
+      if (alloc[k].lq_we) begin
+        alloc_mask[alloc[k].lq_ptr.idx] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (CheckPipe) begin
+      assume (!half_req_i.valid);
+      for (int p = 0; p < LD_PIPES; p++) begin
+        // The scheduler issues a live load once, when the pipe is free
+        if (issue_valid_i[p]) begin
+          assume (u_dut.valid_q[issue_idx_i[p]] && !issued_q[issue_idx_i[p]]);
+          assume (parked[issue_idx_i[p]] && (u_dut.wait_q[issue_idx_i[p]] == WAIT_NONE));
+          assume (u_dut.op_q[issue_idx_i[p]] inside {OP_LOAD, OP_LR});
+        end
+        if (issue_valid_i[0] && issue_valid_i[1]) begin
+          assume (issue_idx_i[0] != issue_idx_i[1]);
+        end
+        if (issue_valid_i[p]) begin
+          assume (pass_count(issue_idx_i[p]) == '0);
+        end
+
+        // L2 and L4 follow the stages, and a killed load leaves the pipe
+        assume (l2_i[p].valid == (stage_q[p][2].valid && u_dut.valid_q[stage_q[p][2].idx]));
+        assume (l2_i[p].lq_ptr.idx == stage_q[p][2].idx);
+        assume (l4_i[p].valid == (stage_q[p][4].valid && u_dut.valid_q[stage_q[p][4].idx]
+                                  && u_dut.in_pipe_q[stage_q[p][4].idx]));
+        assume (l4_i[p].lq_ptr.idx == stage_q[p][4].idx);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (CheckPipe && !init_q && rst_ni) begin
+      // Induction strengthening: a live load makes one pass at a time, and
+      // is not ready while it makes it
+      for (int j = 0; j < LQ_DEPTH; j++) begin
+        if (u_dut.valid_q[j]) begin
+          assert (pass_count(j) <= 3'd1);
+          if (pass_count(j) != '0) begin
+            assert (!candidate[j]);
+          end
+        end
+      end
+      // Property 5: with the pipe's hold, a ready load behind older ones is
+      // picked within PipeBound cycles at this LQ depth
+      if (tracked_ready) begin
+        assert (ready_wait_q < ready_cnt_t'(PipeBound));
       end
     end
   end

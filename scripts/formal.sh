@@ -21,6 +21,7 @@ proofs=(
   "lq        lq.sby    prove     k-induction 3"
   "lq_bound  lq.sby    bound     k-induction 3"
   "lq_wait   lq.sby    wait      k-induction 3"
+  "lq_pipe   lq.sby    pipe      k-induction 8"
   "order_wmo order.sby bound     pdr         -"
   "order_tso order.sby bound_tso pdr         -"
   "fwd       fwd.sby   prove     k-induction 6"
