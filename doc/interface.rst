@@ -704,25 +704,30 @@ keeps its own reference state (a reference queue, the stores each CSB entry
 holds, a chosen load's older stores) and compares the unit against it with
 immediate assertions. A harness reads a few internal signals where no port
 shows the state, and it names them. The proofs are listed in the table
-below, with the figures of one ``make formal`` run. It took 2 min 21 s on
-the 8-core machine with three proofs at a time, while other jobs kept the
-load average near 16, and the elaboration check before the proofs took
-6 s.
+below, with the figures of one ``make formal`` run. It took 6 min 14 s on
+the 8-core machine with four proofs at a time (``FORMAL_JOBS=4``), while
+other jobs kept the load average near 20, and the elaboration check before
+the proofs took 7 s.
 
 ========== ======== =================== ============ ===== ======= ======
 Proof      Property Module              Method       Depth Result  Time
 ========== ======== =================== ============ ===== ======= ======
-fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    3 s
-lq         4        ``hw_lsu_lq``       k-induction  3     pass    26 s
-sq         4        ``hw_lsu_sq``       k-induction  3     pass    56 s
-sq_bound   4, 5     ``hw_lsu_sq``       k-induction  3     pass    61 s
-lq_bound   4, 5     ``hw_lsu_lq``       k-induction  3     pass    46 s
-csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    65 s
-csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    34 s
-bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    9 s
-bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    7 s
-lq_cover   4        ``hw_lsu_lq``       cover        20    pass    4 s
-sq_cover   4        ``hw_lsu_sq``       cover        24    pass    41 s
+fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    10 s
+lq         4        ``hw_lsu_lq``       k-induction  3     pass    92 s
+sq         4        ``hw_lsu_sq``       k-induction  3     pass    142 s
+sq_bound   4, 5     ``hw_lsu_sq``       k-induction  3     pass    160 s
+lq_bound   4, 5     ``hw_lsu_lq``       k-induction  3     pass    145 s
+lq_wait    4, 5     ``hw_lsu_lq``       k-induction  3     pass    152 s
+lq_pipe    4, 5     ``hw_lsu_lq``       k-induction  8     pass    187 s
+order_wmo  5        ``hw_lsu_order``    PDR          none  pass    11 s
+order_tso  5        ``hw_lsu_order``    PDR          none  pass    12 s
+csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    194 s
+csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    82 s
+bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    19 s
+bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    18 s
+lq_cover   4        ``hw_lsu_lq``       cover        20    pass    18 s
+sq_cover   4        ``hw_lsu_sq``       cover        24    pass    99 s
+ord_cover  5        ``hw_lsu_order``    cover        20    pass    4 s
 ========== ======== =================== ============ ===== ======= ======
 
 The properties are proven in the form below.
@@ -761,6 +766,34 @@ The properties are proven in the form below.
    the oldest ready load is offered for replay in the next cycle.
    Both tasks also prove the property 4 assertions of their harness, on
    which their induction rests.
+   ``lq_wait``: a ready load that is not the oldest is picked for replay
+   within (*N*\ L - 1)(*K* + 1) cycles and offered in the cycle after its
+   pick, where *N*\ L is the LQ depth and *K* the number of times each
+   older load comes back ready while it waits (Section 9.4). A load parked
+   on miss data has its index owed, so that the L1D owes its data, and it
+   is ready or finished in the cycle after its miss data is taken.
+   ``lq_pipe``: the same harness with a model of the two load pipes, which
+   carry each replayed or issued load from L0 to L4 and return it to the LQ
+   four cycles after its L0 with a free outcome, and without the bound on
+   returns. A ready load that is not the oldest is picked within *N*\ L / 2
+   = 4 cycles. The pipes' hold alone bounds the wait here, because a load
+   picked in cycle *t* is ready again in *t* + 6 at the earliest and seven
+   older loads cannot fill two picks a cycle for four cycles. At 64 entries
+   63 older loads can, so this result does not carry to the full LQ and the
+   bound of ``lq_wait`` is the one that does. It is an unbounded proof, and
+   its depth of 8 covers the four pipe stages and the four-cycle wait, so
+   that every state of the induction has a pipe history of its own passes.
+   Split loads are left out, because a half takes pipe 0 and halves the
+   picks.
+   ``order_wmo``, ``order_tso``: a load, LR, SC, AMO, FENCE or FENCE.I that
+   waits at the ROB head for the ordering unit is finished (its done pulse
+   to the LQ) by the seventh cycle of its wait that is not an input wait.
+   The input waits are the cycles in which the SQ or the CSB holds a
+   committed store or the L1D is offline (for every operation but a fault
+   and a FENCE without W in its predecessor set), in which the SQ head is
+   not the SC or AMO with its address and data, and in which the atomic
+   channel stalls or the response is owed. The count starts over when a
+   flush kills the operation.
 
 The PDR proofs are unbounded and need no depth. The k-induction proofs
 carry extra assertions that tie the unit's state to the reference
@@ -768,8 +801,11 @@ carry extra assertions that tie the unit's state to the reference
 the SQ entries), so that the induction closes at a small depth. They are
 proven with the rest. The cover runs show that a full queue, a flush that
 kills entries while committed stores wait, two drains in one cycle and a
-retirement of four loads are reachable under the assumptions. A cover run
-passes when every cover statement is reached.
+retirement of four loads are reachable under the assumptions, and that a
+ready load waits behind an older one and a miss wait ends on miss data.
+``ord_cover`` reaches the seven-cycle bound itself and the finish of an
+AMO, an SC and a draining FENCE. A cover run passes when every cover
+statement is reached.
 
 Each property also has a concurrent assertion in the RTL that runs in
 ``make test``, listed in the table below.
@@ -788,7 +824,10 @@ Property Module               Assertions
 5        ``hw_lsu_sq_drain``  ``a_committed_unoffered``
 5        ``hw_lsu_lq``        ``a_retire_frees``
 5        ``hw_lsu_lq_entry``  ``a_wake_unparks``
-5        ``hw_lsu_lq_select`` ``a_oldest_offered``
+5        ``hw_lsu_lq_select`` ``a_oldest_offered``, ``a_older_picked``
+5        ``hw_lsu_lq``        ``a_miss_owed``
+5        ``hw_lsu_lq_entry``  ``a_fill_unparks``
+5        ``hw_lsu_order``     ``a_head_own_bound``
 ======== ==================== ==============================================
 
 9.3 Assumptions
@@ -816,13 +855,25 @@ Section Proofs Rule
 4.4     csb    A done response answers an accepted write in a later cycle,
                and the writes of one line are answered in acceptance order.
 4.2     csb    ``l1d_idle_i`` is high exactly when no write is owed.
+4.2     lq     Miss data names an index that is owed data.
+3.6     order  The ROB retires an LQ operation or a faulting store at its
+               head only after the LSU has finished it, and never flushes
+               its head while ``head_busy_o`` is high.
+4.5     order  An atomic response answers the accepted request.
 ======= ====== ============================================================
 
 The forwarding proof also assumes that the load in L2 is the load that was
 in L1 in the cycle before, with the same mask and doubleword, as the load
 pipe of the *Microarchitecture Specification* provides. In the same way
-``lq_bound`` assumes that an L4 outcome names a live load that the pipe
-carries. The harnesses also assume that queue pointers name existing
+``lq_bound`` and ``lq_wait`` assume that an L4 outcome names a live load
+that the pipe carries, and ``lq_wait`` that a pass parks on miss data only
+after a miss response, which sets the owed bit of an index that was not
+owed. ``order_wmo`` and ``order_tso`` take the LQ and SQ heads as inputs
+and assume what the LQ provides: the head keeps its fields while it waits,
+its wait flag falls in the cycle after the done pulse, an LR waits there
+only after a translated pass, a plain load only with a fault, only loads
+and LRs fault in a load pipe, and the late port is granted in the cycle of
+the request. The harnesses also assume that queue pointers name existing
 entries.
 
 9.4 Environment bounds
@@ -841,6 +892,11 @@ lq, sq   The ROB holds only the unit's operations, in program order, so
          ROB ids follow the queue without gaps.
 lq_bound The ROB retires or flushes a finished load at its head within
          *R* = 4 cycles.
+lq_wait  While the tracked load is ready, each older load comes back
+         ready at most *K* = 1 times. The tracked load is any entry.
+lq_pipe  No split load. The scheduler issues a load once, and only when
+         it is in no pipe.
+order    No access crossing a doubleword, so the split sequencer is idle.
 csb      Four line addresses. The merge and order logic of the CSB
          compares lines only for equality, so four lines give every
          relation among four entries.
@@ -848,41 +904,61 @@ fwd      One load pipe slice, with its dependence-wait record bit left
          free.
 ======== ==============================================================
 
-The ``sq_bound`` and ``lq_bound`` tasks run on the harnesses of ``sq`` and
-``lq`` and keep their narrowings. The LQ proofs leave every other input of
+The ``sq_bound``, ``lq_bound``, ``lq_wait`` and ``lq_pipe`` tasks run on
+the harnesses of ``sq`` and ``lq`` and keep their narrowings. The LQ proofs leave every other input of
 the LQ free (pipe results, miss data, invalidations, searches, wake
 sources), which allows more than the specification.
 
 9.5 Progress bound
 ------------------
 
+Every operation that the LSU accepts at dispatch is retired or flushed
+within a bound that is composed of the bounds that the units keep and of
+the environment bounds in the table below. Each environment bound is a rule
+on a neighbour of the LSU, and the composed bound holds only while every
+one of them holds.
+
+========= ==================================================================
+Symbol    Environment bound
+========= ==================================================================
+*I*       The scheduler issues the address of an operation, and the data of
+          a store, SC or AMO, within *I* cycles of its D0.
+*W*       The DTLB answers in the cycle of the request (Section 4.1) and
+          sends the refill pulse of a miss within *W* cycles of the miss.
+*M*       The L1D answers a load request in L3 (Section 4.2) and sends the
+          miss data of a miss within *M* cycles of the miss response.
+*M*\ F    After a refused request, ``l1d_mshr_free_i`` pulses within
+          *M*\ F cycles.
+*G*\ W    ``l1d_wr_ready_i`` is high within *G*\ W cycles of a write being
+          presented, so each write adds at most *G*\ W to *S*.
+*D*       The done response of a write follows its acceptance within *D*
+          cycles.
+*G*\ A    ``l1d_amo_ready_i`` is high within *G*\ A cycles of an atomic
+          request being presented.
+*A*\ R    The atomic response follows the acceptance within *A*\ R cycles.
+*R*       The ROB retires a completed operation within *R* cycles once
+          every older operation has retired.
+*F*       The ROB flushes from a load named by ``replay_valid_o`` within
+          *F* = 8 cycles of the request, unless an older flush kills the
+          load first.
+========= ==================================================================
+
+9.5.1 Unit bounds
+~~~~~~~~~~~~~~~~~
+
 The progress bound for committed stores in the CSB is the one of Section
-4.4. The write of a CSB entry is accepted by cycle *A* + 80 + *S*, where *A*
-is the cycle in which the CSB accepts the store that allocates the entry and
-*S* counts the cycles from *A* on in which the write channel stalls or the
-L1D is offline. Every store in the entry is then performed by the done
-response, which an L1D with a done latency of *D* cycles sends by cycle
-*A* + 80 + *S* + *D*. With an L1D that is online and never stalls the write
-channel, *S* is zero.
-
-The bound rests on the environment bounds in the table below.
-
-=========================== ===============================================
-Environment bound           Value
-=========================== ===============================================
-Write channel stall         any length, counted in *S*
-L1D offline after reset     until ``l1d_idle_i`` is seen high, counted in
-                            *S*
-Done latency                *D* cycles after acceptance
-CSB insert slot 0 not ready any length, counted in *T*
-ROB retirement at the head  within *R* cycles of a finished load
-=========================== ===============================================
+4.4. The write of a CSB entry is accepted by cycle *A*\ C + 80 + *S*, where
+*A*\ C is the cycle in which the CSB accepts the store that allocates the
+entry and *S* counts the cycles from *A*\ C on in which the write channel
+stalls or the L1D is offline. Every store in the entry is then performed by
+the done response, which comes by cycle *A*\ C + 80 + *S* + *D*. With an L1D
+that is online and never stalls the write channel, *S* is zero.
 
 ``bound_wmo`` and ``bound_tso`` prove the acceptance bound for every entry
-in both builds. The harness counts, for each entry from *A* on, the cycles
-in which the channel neither stalls nor is offline, and asserts that the
-count stays at or below 80 until the write is accepted. The induction rests
-on invariants that follow an entry through its hold-back, its wait for
+in both builds. The harness counts, for each entry from *A*\ C on, the
+cycles in which the channel neither stalls nor is offline, and asserts that
+the count stays at or below 80 until the write is accepted. The induction
+rests on invariants that follow an entry through its hold-back, its wait for
 selection and the write and spill registers. While an entry is held back
 its count is no larger than the hold-back age counter, which ends the hold
 at 63. Once it is ready, its count plus the number of entries that must be
@@ -890,51 +966,175 @@ accepted before it or with it, plus one while no write is in flight, stays
 at or below 70. The assertion ``a_visibility`` of ``hw_lsu_csb`` checks the
 same bound in every ``make test`` run.
 
-A store that the ROB retires in cycle *C* is committed in cycle *C* + 1, and
-a store that a flush kills in cycle *C* has left the SQ by cycle *C* + 1.
+A store that the ROB retires in cycle *t* is committed in cycle *t* + 1, and
+a store that a flush kills in cycle *t* has left the SQ by cycle *t* + 1.
 The SQ offers its committed head store to CSB slot 0 in every cycle, so a
 committed store waits only for the stores ahead of it. It is taken by the
-CSB by cycle *C* + *N* + *T*, where *N* is the SQ depth and *T* counts the
-cycles from *C* + 1 on in which CSB slot 0 is not ready. With a CSB whose
-slot 0 is always ready, *T* is zero. ``sq_bound`` counts, for each committed
-store, the cycles in which slot 0 is ready, and asserts that the count stays
-below *N* while the store is in the SQ. Its induction rests on the invariant
-that the count plus the number of stores ahead of the store stays below *N*.
+CSB by cycle *t* + *N*\ S + *T*, where *N*\ S is the SQ depth and *T* counts
+the cycles from *t* + 1 on in which CSB slot 0 is not ready. ``sq_bound``
+counts, for each committed store, the cycles in which slot 0 is ready, and
+asserts that the count stays below *N*\ S while the store is in the SQ. Its
+induction rests on the invariant that the count plus the number of stores
+ahead of the store stays below *N*\ S.
 
-A load that the ROB retires in cycle *C* has left the LQ by cycle *C* + 1. A
-finished load that reaches the ROB head in cycle *H* has therefore left the
-LQ by cycle *H* + *R*, given the ROB bound *R* of the table above.
-``lq_bound`` proves this with *R* = 4, and the LQ's own share, one cycle
-after retirement, does not depend on *R*.
+A load that the ROB retires in cycle *t* has left the LQ by cycle *t* + 1. A
+finished load that reaches the ROB head in cycle *t* has therefore left the
+LQ by cycle *t* + *R*. ``lq_bound`` proves this with *R* = 4, and the LQ's
+own share, one cycle after retirement, does not depend on *R*.
 
 A parked load with wait reason 1 to 8 whose wake condition holds in cycle
-*W* is ready for replay in cycle *W* + 1, unless it has left the LQ, entered
-a pipe or finished by then. The oldest ready load of a cycle is offered for
-replay in the next cycle, on pipe 0, or on pipe 1 when a split half takes
-pipe 0. A woken load that is the oldest ready load in cycle *W* + 1 is
-therefore offered in cycle *W* + 2. Wait reasons 9 and 10 end on miss data
-and in the ordering unit, outside the wake conditions, and are not part of
-``lq_bound``.
+*t* is ready for replay in cycle *t* + 1, unless it has left the LQ,
+entered a pipe or finished by then. The oldest ready load of a cycle is
+picked in that cycle and offered for replay in the next, on pipe 0, or on
+pipe 1 when a split half takes pipe 0 (``lq_bound``).
 
-A younger ready load waits while older loads are offered. How often an older
-load comes back ready depends on when the load pipe returns it and on the
-wake events, and the LQ decides neither, so a bound for a ready load that is
-not the oldest is not proven.
+A ready load that is not the oldest loses a cycle only to an older ready
+load, which is picked in that cycle (``a_older_picked``). Each older load
+can take one pick for the ready state that it holds when the waiting load
+becomes ready and one for each of its returns to the ready state. If each
+older load comes back ready at most *K* times while the load waits, the
+load is picked within (*N*\ L - 1)(*K* + 1) cycles of becoming ready, where
+*N*\ L is the LQ depth, and is offered in the cycle after. ``lq_wait``
+proves this for *N*\ L = 8 and *K* = 1 with the invariant that the wait
+plus the picks still open to older loads stays within the bound. How often
+an older load comes back ready depends on the wake events and the pipe
+outcomes, which the LQ does not decide, and the RTL has no rule that
+limits it. A bound on *K* is therefore an environment bound. It is not
+needed for the oldest load that has not finished, which is every load once
+it is the oldest LSU operation that has not retired.
 
-A bound for every operation from dispatch to its retirement or flush is
-not proven. It would rest on environment bounds on the DTLB refill
-latency, the L1D miss-data and MSHR-free latencies, the write channel's
-ready and done latencies, the scheduler's issue of addresses and store
-data, and the ROB's retirement of completed operations and its flush after
-a replay request. The whole-LSU model that it needs was not built.
+A load parked on miss data (wait reason 9) always has the owed bit of its
+index set, so the L1D owes it miss data, and it is ready or finished in the
+cycle after its miss data is taken (``lq_wait``). The LQ holds
+``l1d_fill_ready_o`` low only in a cycle in which the ordering unit holds a
+result for the late port, which it grants in the request cycle, so the wait
+ends within *M* + 1 cycles of the miss response plus one cycle for each
+atomic or split result in that time. A load that is refused (wait reason
+8) waits for an MSHR-free pulse, within *M*\ F.
+
+A load or atomic that waits at the ROB head for the ordering unit (wait
+reason 10), a FENCE and a FENCE.I are finished by the seventh cycle of the
+wait that is not an input wait (``order_wmo``, ``order_tso``, Section 9.2).
+The input waits are bounded by the environment. The store buffers drain
+within *C* of the cycle in which the operation reaches the ROB head, the SQ
+head holds an SC's or AMO's address and data within *I* + *W* + 2\ *P*, and
+the atomic channel takes *G*\ A + *A*\ R. Here *C* is the drain of the SQ and
+the CSB while no store commits and *P* the length of one pass, given below.
+
+9.5.2 Dispatch to retirement or flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let *H* be the number of cycles that an operation takes from the cycle in
+which it becomes the oldest LSU operation that has not retired to its
+retirement or flush. *H* depends on the kind of the operation as given in
+the table below, with *P* = 8 cycles for one pass (the pick, L0 to L4 and
+the entry update) and *C* = 80 + *N*\ S (*G*\ W + *D*) for the drain of the
+SQ and the CSB while no store commits.
+
+================== ==========================================================
+Operation          *H*
+================== ==========================================================
+Store              *I* + *W* + 2\ *P* + *R*
+Load               *I* + *W* + *C* + *N*\ L (*M*\ F + *P*) + *M* + 4\ *P* +
+                   2\ *R* + *F*
+LR, SC, AMO        *I* + *W* + 2\ *P* + *C* + 7 + *G*\ A + *A*\ R + *R*
+FENCE, FENCE.I     *C* + 7 + *R*
+Split load         *I* + 2\ *W* + *C* + *N*\ L (*M*\ F + *P*) + 2\ *M* +
+                   6\ *P* + 2\ *R* + *F*
+Split store        *I* + 2\ *W* + *C* + 4\ *P* + *R*
+================== ==========================================================
+
+A load can pass through a DTLB miss, a wait on a store or a CSB entry that
+drains within *C*, refusals while younger loads take the freed MSHRs, and
+its miss, and it reaches the ROB head within *R*, after which an
+invalidation no longer drops its data. Each younger load takes at most one
+MSHR while the load waits, unless an invalidation drops its miss data, so
+the load is refused at most *N*\ L times. A load that a replay request
+names is flushed within *F*. The split sequencer sends each half of a split
+load through pipe 0, so it adds a second translation, a second miss and two
+passes.
+
+The ROB retires in order, and fewer than *N*\ L + *N*\ S LSU operations are
+older than any operation. An operation of kind *X* that is accepted in D0
+is therefore retired or flushed by cycle
+
+    D0 + (*N*\ L + *N*\ S - 1) *H*\ max + *H*\ X,
+
+where *H*\ max is the largest *H* of the table, that of a split load. The
+links of this bound rest on the checks in the table below.
+
+================================================= ==========================
+Link                                              Basis
+================================================= ==========================
+CSB write within *A*\ C + 80 + *S*                ``bound_wmo``,
+                                                  ``bound_tso``
+Committed store to the CSB within *N*\ S + *T*    ``sq_bound``
+Retired operation leaves its queue next cycle     ``lq_bound``, ``sq_bound``
+Wake to ready, oldest ready offered next cycle    ``lq_bound``
+Ready load behind older ones, miss wait           ``lq_wait``, ``lq_pipe``
+Ordering unit within seven own cycles             ``order_wmo``,
+                                                  ``order_tso``
+Drain *C* while no store commits                  reasoning on the proven
+                                                  SQ and CSB bounds
+Pass length *P*, wake events seen during a pass,  reasoning on the load
+store replay after a DTLB miss                    and store pipes
+At most *N*\ L refusals of the oldest load        reasoning
+Split sequencer                                   simulation only
+Composition in retirement order                   reasoning, checked in
+                                                  simulation
+================================================= ==========================
+
+Each proven link also has its assertion in the RTL (Section 9.2). The
+testbench's protocol checker asserts the composed bound for every
+operation from its D0 to its retirement or flush, with the symbols taken
+from the testbench's knobs as in the table below. A channel that stalls at
+random in a share of its cycles has no hard bound. The checker takes it as
+ready within *G* = 64 cycles when the share is at most 50%, because a run of
+64 stalls then has a chance below 10\ :sup:`-19` per cycle.
+
+========= ==================================================================
+Symbol    Testbench value
+========= ==================================================================
+*I*       2 + the larger of ``issue_delay_max`` and ``data_delay_max`` +
+          *G* + *N*\ L + *N*\ S
+*W*       ``walk_max`` + 1
+*M*,      the larger of ``fill_max`` and, when ``fill_long_pct`` is not
+*M*\ F    zero, ``fill_long_max``, + 1 + *G* + ``mshr_count``
+*G*\ W,   *G*
+*G*\ A
+*D*       the larger of ``wr_hold_depth`` and ``wr_queue_depth``, times
+          ``wr_max`` + ``line_fetch``
+*A*\ R    ``amo_max``
+*R*       *G* + ``rob_capacity``
+*F*       8, which needs ``replay_delay_max`` of at most 8
+========= ==================================================================
+
+A test whose ``replay_delay_max`` exceeds 8 or whose ``retire_stall_pct``,
+``issue_idle_pct``, ``fill_idle_pct``, ``wr_stall_pct`` or
+``amo_stall_pct`` exceeds 50 is outside the bounds, and the checker says in
+its log that the end-to-end bound is not checked in that test and why. At
+the end of a checked test it prints the longest time from D0 to retirement
+or flush next to the bound. With the default knobs the bound is 1,876,672
+cycles, far above the length of any test, so the check finds only an
+operation that never finishes. The testbench ROB's hang check (no
+retirement for 4,000 cycles) is the tighter check in practice.
 
 9.6 Not proven
 --------------
 
 The items in the list below are outside the proofs.
 
-* Property 5 from dispatch to retirement or flush, for a ready load that is
-  not the oldest, and for wait reasons 9 and 10, as stated in Section 9.5.
+* Property 5 from dispatch to retirement or flush as a whole. The
+  composition in Section 9.5.2, the drain *C*, the pass length, the count
+  of MSHR refusals and the split sequencer rest on reasoning and on the
+  simulation check, not on a proof.
+* A bound on how often an older load comes back ready (*K*), which the RTL
+  does not limit, and the ready-load bound at the LQ depth of 64, which
+  follows from the proof at 8 by the same counting but was not run.
+* The miss-data wait as a cycle count. The proof covers the LQ's share (the
+  owed index and the next-cycle exit), and the L1D's bound *M* is taken as
+  given.
+* Accesses that cross a doubleword in the ordering unit proof.
 * Properties 1 and 2 across units. The proof takes the SQ view of the
   forwarding unit as its input, so it does not show that an entry keeps its
   address while a load searches, that the CSB search finds older committed
@@ -943,5 +1143,5 @@ The items in the list below are outside the proofs.
 * Property 3 in the L1D. The proof covers the order in which the CSB's
   writes are accepted, and the order in which the L1D performs them is the
   L1D's rule (Section 4.4).
-* Split stores, SC, AMO and faults in the SQ proof, and the ordering unit.
+* Split stores, SC, AMO and faults in the SQ proof.
 * Sizes other than those of Section 9.1.

@@ -109,7 +109,7 @@ missing, and it prints the elapsed time of each target at the end.
 | `make test` | every top-level, unit and litmus test on both builds under Verilator with assertions, ending with one `N passed, N failed` line |
 | `make coverage` | `make test`, then line and branch coverage of the RTL per unit and per build and the test plan cover points of `dv/tb/tb_cover.sv`, exclusions with reasons in `dv/coverage_exclusions.txt`, report in `build/coverage/report.txt` |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, combinational loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of store-to-load forwarding, LQ, SQ and CSB entry accounting, CSB write order, and the CSB write, SQ drain, LQ retirement and LQ replay bounds at small queue sizes (scope in the Headway-LSU Interface Specification, Section 9), one line per proof, failing on any proof that fails, times out or is undecided |
+| `make formal` | SymbiYosys proofs of store-to-load forwarding, LQ, SQ and CSB entry accounting, CSB write order, and the CSB write, SQ drain, LQ retirement, LQ replay, miss-data wait and ordering unit bounds at small queue sizes (scope in the Headway-LSU Interface Specification, Section 9), one line per proof, failing on any proof that fails, times out or is undecided |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/ci_units.txt`, each built in its own copy of the RTL and run on its catching test |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
@@ -152,7 +152,7 @@ make target named in each row. The target tests are also pass criteria of
 | RTL line points hit, both builds | at least 90% | 459 of 459 (100.0%) | 457 of 457 (100.0%) | `make coverage` |
 | RTL branch points hit, both builds | at least 90% | 526 of 529 (99.4%) | 524 of 528 (99.2%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 325 of 327 hit, 1 excluded | 326 of 328 hit | `make coverage` (Known issues, item 13) |
-| Formal proofs at small sizes | the five properties | 9 proofs, 2 cover checks and the elaboration check pass, property 5 in part (Known issues, item 12) | | `make formal` |
+| Formal proofs at small sizes | the five properties | 13 proofs, 3 cover checks and the elaboration check pass, property 5 per unit (Known issues, item 12) | | `make formal` |
 | Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 34 killed, none waived, survived or not run | | `make mutants` |
 | `.ci/run` on the 8-core machine | half an hour | 24 min 21 s (formal 378 s, test 794 s, mutants 1,126 s) | | `.ci/run` |
 | Murphi message model, with the CSB hold-back and drain | no error | 182,369 states, 12 s | 83,758 states, 6 s | `make model` |
@@ -421,11 +421,17 @@ Each entry below is one known issue, with its reason.
     `dv/unit/sq` and `dv/unit/lq`).
 12. `make formal` proves each property on the unit that decides it, not on
     the whole LSU (*Headway-LSU Interface Specification*, Section 9). Property
-    5 is proven for committed stores in the SQ and the CSB, for a finished
-    load at the ROB head, and for the wake and oldest-first replay of a
-    parked load, but not from dispatch to retirement, not for a ready load
-    that is not the oldest, and not for the waits on miss data and on the
-    ordering unit. Properties 1 and 2 take the SQ view of the forwarding unit
+    5 is proven per unit: committed stores in the SQ and the CSB, a finished
+    load at the ROB head, the wake and replay of a parked load, a ready load
+    behind older ones, the miss-data wait and the ordering unit at the ROB
+    head. The bound from dispatch to retirement or flush (Section 9.5) is
+    composed from them by reasoning and checked in simulation by the
+    protocol checker, where it comes to about 1.9 million cycles with the
+    default knobs, so that check finds only an operation that never
+    finishes. The ready-load bound rests on an environment bound on how
+    often an older load comes back ready, which the RTL does not limit, and
+    the ordering unit proof leaves out accesses that cross a doubleword.
+    Properties 1 and 2 take the SQ view of the forwarding unit
     as a free input. The SQ proofs take plain stores only, and the LQ and SQ
     proofs take ROB ids without gaps. The proofs read the RTL with
     `SYNTHESIS` defined, so the RTL's own concurrent assertions run only in
