@@ -1134,6 +1134,10 @@ The items in the list below are outside the proofs.
 * The miss-data wait as a cycle count. The proof covers the LQ's share (the
   owed index and the next-cycle exit), and the L1D's bound *M* is taken as
   given.
+* The DTLB bound *W* takes the lookup after a refill to hit. Section 4.1
+  does not require the DTLB to keep a refilled page until the operation
+  that missed looks it up again, so a DTLB that evicts it first can delay
+  any load, the oldest included, without bound.
 * Accesses that cross a doubleword in the ordering unit proof.
 * Properties 1 and 2 across units. The proof takes the SQ view of the
   forwarding unit as its input, so it does not show that an entry keeps its
