@@ -16,7 +16,8 @@ CSB hold entries back and, in the RVWMO build, drain out of order found the
 cases numbered from CSB-1 on. The review of the change that
 takes the ROB ports off the S2 pick of the violation search, and in the RVTSO
 build picks the four oldest LQ entries apart, found the cases numbered from
-S2-1 on. A killed load reported as the violator, a killed LQ candidate beside
+S2-1 on. The review of the RTL before release found the cases numbered from
+RR-1 on. A killed load reported as the violator, a killed LQ candidate beside
 an older spared load in L2, L3 or L4 or in the LQ, and a flush in S2 followed
 by a flush in S3 found no fault and are run by ``dv test s2_flush_pick``. The
 RVTSO window with fewer than four valid entries, with a retire count of four,
@@ -449,3 +450,16 @@ those of the *Headway-LSU Microarchitecture Specification*.
        of L2, is added to the table of S2 inputs in Section 7.1. Documentation
        only, with no RTL change.
      - ``dv test split_load_marks``
+   * - RR-1
+     - The core resets while the L1D still owes the response of an accepted
+       AMO. The response arrives after the reset, with ``l1d_idle_i`` low
+       until then, as Sections 4.2 and 6 of the *Headway-LSU Interface
+       Specification* allow. The ordering unit drops it correctly, but its
+       assertion that every atomic response is taken was not gated by the
+       L1D being online, as those of the CSB and the LQ are, so a legal run
+       failed.
+     - Low
+     - The assertion takes only responses that arrive while the L1D is
+       online. No change to the logic.
+     - ``dv test reset_atomic_owed``, which resets twice while an AMO
+       response is owed and then runs atomics after each reset

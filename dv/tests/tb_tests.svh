@@ -18,6 +18,7 @@ class tb_tests extends tb_test_base;
       "random_init":          smoke();
       "random_mix":           random_mix();
       "reset_traffic":        reset_traffic();
+      "reset_atomic_owed":    reset_atomic_owed();
       "target1_hit_mix":      target1_hit_mix();
       "target2_store_stream": target2_store_stream();
       "target4_forward":      target4_forward();
@@ -120,8 +121,8 @@ class tb_tests extends tb_test_base;
     check_counters();
   endtask
 
-  // Reset twice with miss data, writes and an atomic owed by the L1D, each
-  // followed by a dispatch and a register read in the first cycle after it
+  // Reset twice with miss data and writes owed by the L1D, each followed by a
+  // dispatch and a register read in the first cycle after it
   task automatic reset_traffic();
     cfg.set_stress();
     cfg.nuke_permille = 0;
@@ -170,6 +171,44 @@ class tb_tests extends tb_test_base;
     end
     run_program(200000);
     drain_and_compare();
+  endtask
+
+  // Reset twice while the L1D still owes the response of an accepted atomic,
+  // which then arrives after the reset, followed by the rest of the program
+  // with its atomics
+  task automatic reset_atomic_owed();
+    int unsigned after_reset;
+    after_reset = 0;
+    cfg.amo_min = 20;
+    cfg.amo_max = 30;
+    build_env();
+    env.prog.map_data_pages(env.pt, 4, 0);
+    env.prog.gen_random(800, 2, 6, cfg.gap_max);
+    start();
+    for (int round = 0; round < 2; round++) begin
+      int unsigned atomics;
+      cycles(200);
+      atomics = env.l1d.atomics;
+      for (int i = 0; i < 4000 && env.l1d.atomics == atomics; i++) cycles(1);
+      if (!env.l1d.amo_busy) begin
+        tb_error("no atomic response owed at the reset, the case is not exercised");
+        return;
+      end
+      atomics = env.l1d.atomics;
+      assert_reset();
+      release_reset(3);
+      cycles(1);
+      if (!env.l1d.amo_busy) begin
+        tb_error("atomic response sent before the reset ended, the case is not exercised");
+      end
+      for (int i = 0; i < 200 && env.l1d.amo_busy; i++) cycles(1);
+      for (int i = 0; i < 4000 && env.l1d.atomics == atomics; i++) cycles(1);
+      if (env.l1d.atomics == atomics) tb_error("no atomic performed after the reset");
+      after_reset += env.l1d.atomics - atomics;
+    end
+    run_program(200000);
+    drain_and_compare();
+    tb_info($sformatf("%0d atomics performed in the two windows after the resets", after_reset));
   endtask
 
   // ===========================================================================

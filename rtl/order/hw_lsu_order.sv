@@ -554,7 +554,8 @@ module hw_lsu_order
   `HW_ASSERT_HANDSHAKE(a_amo_handshake, amo_valid_o, amo_ready_i, amo_o)
   `HW_ASSERT(a_late_handshake, (late_req_o.valid && !late_gnt_i) |=> late_valid_q)
   `HW_ASSERT(a_late_stable, (late_req_o.valid && !late_gnt_i) |=> $stable(late_wb_q))
-  `HW_ASSERT_NEVER(a_rsp_unexpected, amo_rsp_valid_i && !rsp_take)
+  // A response owed from before a reset can arrive while the L1D is still offline
+  `HW_ASSERT_NEVER(a_rsp_unexpected, amo_rsp_valid_i && l1d_online_i && !rsp_take)
   `HW_ASSERT_NEVER(a_busy_head_flushed, busy_q && (state_q != ORD_ARM) && op_killed)
   `HW_ASSERT_NEVER(a_request_without_busy, amo_valid_o && !head_busy_o)
   `HW_ASSERT(a_busy_leads_request, $rose(amo_valid_o) |-> $past(head_busy_o))
