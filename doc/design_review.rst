@@ -463,3 +463,18 @@ those of the *Headway-LSU Microarchitecture Specification*.
        online. No change to the logic.
      - ``dv test reset_atomic_owed``, which resets twice while an AMO
        response is owed and then runs atomics after each reset
+   * - RR-2
+     - An SC whose reservation is lost in its arm cycle fails locally and
+       sends no request, but head busy stayed high until the SC retired.
+       The ROB could not take an interrupt on an SC that would never reach
+       the L1D, and a flush of the head in the writeback state would have
+       left head busy set. The comment of that state said that no operation
+       there had raised head busy.
+     - Low
+     - The rule of the *Headway-LSU Interface Specification*, Section 3.6,
+       ties head busy to an atomic that has been or may be performed, so
+       head busy falls in the cycle after the local failure, and a flush in
+       the writeback state clears it. Section 3.6 now states this case.
+       Section 9.4.
+     - ``dv test sc_inval_at_send``, which now checks that head busy falls
+       in the cycle after the arm cycle of an SC that sent no request

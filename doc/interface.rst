@@ -546,6 +546,8 @@ request never names a load that the flush of the same cycle kills.
 may be performed by the L1D and has not yet retired. It rises one cycle before
 the atomic request is presented and falls after the operation retires. While
 it is high the ROB must not flush the head operation, so interrupts wait.
+An SC whose reservation is lost in the cycle in which ``head_busy_o`` rises
+presents no request, and ``head_busy_o`` falls in the next cycle.
 
 4. Memory-side contracts
 ========================

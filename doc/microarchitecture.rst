@@ -1065,8 +1065,9 @@ An LR, AMO or SC that may reach the L1D is armed first. Head busy rises in
 the arm cycle, the request is shown in the next, and head busy falls once the
 ROB head has moved past the operation. A flush that kills the operation in
 the arm cycle cancels it. For an SC the reservation is checked again in the
-arm cycle, and an SC that has lost it fails locally. The store data is sent as
-written, and the ``aq`` and ``rl`` bits of the request are forced on in the
+arm cycle, and an SC that has lost it fails locally, with head busy low
+from the next cycle on, because it will never reach the L1D. The store data
+is sent as written, and the ``aq`` and ``rl`` bits of the request are forced on in the
 RVTSO build. The zero-extend bit of a slot is used for loads only, so the
 result of an LR or AMO of a word is always sign-extended.
 

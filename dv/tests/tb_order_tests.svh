@@ -14,6 +14,7 @@ class tb_order_monitor;
   tb_env       env;
   mem_model_e  mem_model;
   bit          prev_busy;
+  int          busy_prog;
 
   // Atomic accepted by the L1D and not yet retired
   bit          busy_active;
@@ -31,6 +32,7 @@ class tb_order_monitor;
   longint      cmpl_cycle      [int];
   longint      first_request   [int];
   longint      arm_cycle       [int];
+  longint      drop_cycle      [int];
   longint      present_cycle   [int];
   longint      accept_cycle    [int];
   int unsigned accepts         [int];
@@ -45,6 +47,7 @@ class tb_order_monitor;
     this.env       = env;
     this.mem_model = mem_model;
     prev_busy      = 1'b0;
+    busy_prog      = -1;
     busy_active    = 1'b0;
     foreach (misaligned_issue[i]) misaligned_issue[i] = 1'b0;
     barrier_violations = 0;
@@ -176,6 +179,11 @@ class tb_order_monitor;
     idx = env.rob.find(d.rob_head_id);
     if (s.head_busy && !prev_busy && idx >= 0 && env.rob.q[idx].prog_idx >= 0) begin
       arm_cycle[env.rob.q[idx].prog_idx] = tb_cycle;
+      busy_prog = env.rob.q[idx].prog_idx;
+    end
+    if (!s.head_busy && prev_busy && busy_prog >= 0) begin
+      drop_cycle[busy_prog] = tb_cycle;
+      busy_prog = -1;
     end
     prev_busy = s.head_busy;
     if (!s.l1d_amo_valid || idx < 0) return;
@@ -863,6 +871,12 @@ class tb_order_tests extends tb_review_tests;
       end
       if (accept < 0 && inv > s.wb_cycle) begin
         tb_error($sformatf("SC failed without a request ahead of the invalidation in cycle %0d", inv));
+      end
+
+      // An SC that fails in its arm cycle will never be performed
+      if (arm >= 0 && shown < 0 && !(mon.drop_cycle.exists(sc[r]) && mon.drop_cycle[sc[r]] == arm + 1)) begin
+        tb_error($sformatf("head busy still high in cycle %0d for an SC that failed when armed in %0d",
+                           arm + 1, arm));
       end
       if (arm >= 0 && inv == arm) at_arm++;
       if (shown >= 0 && inv == shown) at_request++;

@@ -416,6 +416,7 @@ module hw_lsu_order
           busy_d  = 1'b0;
           state_d = ORD_IDLE;
         end else if ((op_q.op == OP_SC) && !armed_sc_ok) begin
+          busy_d       = 1'b0;
           late_valid_d = 1'b1;
           sc_consume   = 1'b1;
           state_d      = ORD_WB;
@@ -446,10 +447,11 @@ module hw_lsu_order
         end
       end
 
-      // Only a local SC failure or a split load can be flushed here, because neither raised
-      // head busy
+      // Only a local SC failure or a split load can be flushed here, because neither holds
+      // head busy. An SC that failed in ORD_ARM dropped it on the way.
       ORD_WB: begin
         if (op_killed) begin
+          busy_d       = 1'b0;
           late_valid_d = 1'b0;
           state_d      = ORD_IDLE;
         end else if (late_gnt_i) begin
