@@ -478,3 +478,16 @@ those of the *Headway-LSU Microarchitecture Specification*.
        Section 9.4.
      - ``dv test sc_inval_at_send``, which now checks that head busy falls
        in the cycle after the arm cycle of an SC that sent no request
+   * - RR-3
+     - A load behind an incomplete FENCE R,R still ran its SQ search in L1
+       and L2. The search found its predicted store unresolved and set the
+       dependence-wait record, while L3 parked the load with
+       ``WAIT_BARRIER``. Its replay after the fence then counted a false
+       wait although the load never waited with reason 1, so
+       ``CNT_FALSE_WAITS`` counted too many.
+     - Low
+     - The load pipe shows a load held by the barrier to the search without
+       its predicted store, so the record is set only by a pass that parks
+       with ``WAIT_DEP``. Section 6.6.
+     - ``dv test false_wait_barrier``, and ``dv test target3_store_sets``
+       for the target figures

@@ -630,7 +630,10 @@ The forwarding unit keeps one bit per LQ index. The bit is set when a pass of
 that index parks with ``WAIT_DEP`` in L3, and it is read and cleared when the
 next pass of the index reaches L2. That pass is the replay after the wait, or
 the first pass of a new load in the index when the waiting load was killed,
-which the pipe tells apart by its ``dep_waited`` flag.
+which the pipe tells apart by its ``dep_waited`` flag. A load held by the
+barrier parks with ``WAIT_BARRIER`` whatever the search finds, so the pipe
+shows its pass to the search without its predicted store, and the bit stays
+clear.
 
 On the replay the predicted store is compared with the load as in the search
 of Section 5.2, on the page offset and byte mask in L1 and on the physical

@@ -50,7 +50,8 @@ class tb_disamb_tests extends tb_review_tests;
       "dr5_set_order",
       "dr10_stale_lfst",
       "dr12_csb_youngest",
-      "dr14_training_hold":
+      "dr14_training_hold",
+      "false_wait_barrier":
       return 1;
       default: return 0;
     endcase
@@ -63,6 +64,7 @@ class tb_disamb_tests extends tb_review_tests;
       "dr10_stale_lfst":    dr10_stale_lfst();
       "dr12_csb_youngest":  dr12_csb_youngest();
       "dr14_training_hold": dr14_training_hold();
+      "false_wait_barrier": false_wait_barrier();
       default:              tb_error($sformatf("unknown test '%s'", test));
     endcase
   endtask
@@ -741,6 +743,79 @@ class tb_disamb_tests extends tb_review_tests;
       idx = env.rob.find_prog(load[r]);
       if (idx >= 0) env.rob.q[idx].replay_cycle = tb_cycle + 2;
       finish_round($sformatf("round %0d", r), 300);
+    end
+    finish_program();
+  endtask
+
+  // ===========================================================================
+  // False waits of a load held by a barrier
+  // ===========================================================================
+
+  // After the pair is trained, its store goes to bytes that the load never
+  // reads. In the odd rounds the load waits on the store, which is a false
+  // wait. In the even rounds a FENCE R,R between them holds the load until
+  // the store has retired, so the load parks on the barrier only and no
+  // false wait may be counted.
+  task automatic false_wait_barrier();
+    localparam int unsigned Rounds = 7;
+    localparam logic [3:0] FenceR = 4'b0010;
+    int store[Rounds];
+    int load [Rounds];
+    directed_cfg();
+    build_env();
+    env.prog.map_data_pages(env.pt, 3, 0);
+    for (int r = 0; r < Rounds; r++) begin
+      vaddr_t x;
+      vaddr_t y;
+      x        = env.prog.page_va(1) + vaddr_t'(r * 64);
+      y        = env.prog.page_va(2) + vaddr_t'(r * 64 + 32);
+      store[r] = store_at(PcOlder, (r == 0) ? x : y, 64'h6161_0000_0000_0000 + 64'(r), Late);
+      if (r > 0 && r % 2 == 0) env.prog.add_fence(FenceR, FenceR);
+      load[r]  = load_at(PcLoad, x);
+    end
+    start();
+
+    for (int r = 0; r < Rounds && !too_many_errors(); r++) begin
+      tally_t first;
+      tally_t last;
+      xdata_t barrier_before;
+      xdata_t barrier_after;
+      longint round_start;
+      longint false_waits;
+      longint waits;
+      bit     fenced;
+      fenced = r > 0 && r % 2 == 0;
+      read_tally(first);
+      reg_read(REG_CNT_REPLAY_BASE + 8'(8 * WAIT_BARRIER), barrier_before);
+      round_start      = tb_cycle;
+      env.disp.stop_at = load[r] + 1;
+      finish_round($sformatf("round %0d", r), 400);
+      read_tally(last);
+      reg_read(REG_CNT_REPLAY_BASE + 8'(8 * WAIT_BARRIER), barrier_after);
+      if (r == 0) begin
+        if (replays_since(round_start) == 0) tb_error("no violation to train the pair");
+        continue;
+      end
+      if (replays_since(round_start) != 0) tb_error($sformatf("round %0d: trained pair squashed", r));
+      false_waits = last.false_waits - first.false_waits;
+      waits       = last.pred_waits - first.pred_waits;
+      if (fenced) begin
+        if (barrier_after == barrier_before) begin
+          tb_error($sformatf("round %0d: load not held by the fence, case not exercised", r));
+        end
+        if (waits != 0) tb_error($sformatf("round %0d: fenced load parked on its store", r));
+      end else if (waits != 1) begin
+        tb_error($sformatf("round %0d: %0d predicted waits, one expected", r, waits));
+      end
+      if (false_waits != waits) begin
+        tb_error($sformatf(
+                 "round %0d: CNT_FALSE_WAITS counted %0d for %0d waits on a store that overlaps nothing%s",
+                 r,
+                 false_waits,
+                 waits,
+                 fenced ? ", the load held by a fence" : ""
+                 ));
+      end
     end
     finish_program();
   endtask

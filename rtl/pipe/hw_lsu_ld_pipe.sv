@@ -350,7 +350,9 @@ module hw_lsu_ld_pipe
   assign fwd_req_o.dw_idx    = l1_q.offset[PAGE_OFS_W-1:DWORD_OFS_W];
   assign fwd_req_o.mask      = l1_mask_q;
   assign fwd_req_o.sq_tail   = l1_sq_tail_q;
-  assign fwd_req_o.dep_valid = l1_dep_valid_q;
+  // A load held by a barrier parks on the barrier, so its predicted store must not set the
+  // dependence-wait record
+  assign fwd_req_o.dep_valid = l1_dep_valid_q && !l1_barrier_q;
   assign fwd_req_o.dep_sq    = l1_dep_sq_q;
 
   assign csb_search_o.valid  = l1_search_q;
