@@ -491,3 +491,14 @@ those of the *Headway-LSU Microarchitecture Specification*.
        with ``WAIT_DEP``. Section 6.6.
      - ``dv test false_wait_barrier``, and ``dv test target3_store_sets``
        for the target figures
+   * - RR-4
+     - ``CNT_LOADS`` counted every pipe writeback, including that of a load
+       killed by the flush of its own L4 cycle, which ``CNT_FORWARDS`` left
+       out. ``CNT_MISSES`` took the L4 valid, which is low for the halves of
+       a load that crosses a doubleword, so their misses were never counted.
+     - Low
+     - The *Headway-LSU Interface Specification*, Section 5, now states that
+       a writeback or late-port result killed by the flush of its own cycle
+       is not counted, and that the misses of the parts of a crossing load
+       are. Both counters follow it.
+     - ``dv test counters_flush_split``

@@ -729,12 +729,14 @@ Offset  Name                  Access Contents
                                      entries in use, [23:16] CSB entries in
                                      use, [24] L1D online, [25] build (1 for
                                      RVTSO)
-0x10    ``CNT_LOADS``         RW     loads written back, and every result
-                                     on the late port
+0x10    ``CNT_LOADS``         RW     loads written back on a load pipe
+                                     port, and every result on the late
+                                     port
 0x18    ``CNT_STORES``        RW     stores reported complete
 0x20    ``CNT_FORWARDS``      RW     loads written back with forwarded data
-0x28    ``CNT_MISSES``        RW     L1D miss responses to loads not
-                                     killed by a flush
+0x28    ``CNT_MISSES``        RW     L1D miss responses to loads, and to
+                                     the parts of a load that crosses a
+                                     doubleword, not killed by a flush
 0x30    ``CNT_PRED_WAITS``    RW     loads parked on a predicted dependence
 0x38    ``CNT_FALSE_WAITS``   RW     false waits, defined below the table
 0x40    ``CNT_VIOLATIONS``    RW     replay requests for store-load
@@ -770,7 +772,9 @@ counted once, when the load's first pass after the wait ends, and a load that
 waits again after a flush is counted again.
 
 A counter adds the number of its events in a cycle at the end of the next
-cycle and wraps, so a read presented two cycles after an event returns it. A
+cycle and wraps, so a read presented two cycles after an event returns it.
+``CNT_LOADS`` and ``CNT_FORWARDS`` do not count a writeback or late-port
+result that the flush of its own cycle kills (Section 3.6). A
 write sets a counter to the written value, and the events of the cycle before
 the write are lost. A write of ``CTRL`` with the reserved mode value 3 leaves
 the mode unchanged and still writes the clear period. After reset ``CTRL``

@@ -177,6 +177,7 @@ module hw_lsu
   logic                          unused_half;
 
   lsu_events_t                   events;
+  logic                          late_killed;
 
   // ===========================================================================
   // Dispatch and store-set predictor
@@ -493,20 +494,23 @@ module hw_lsu
   // Registers and event counters
   // ===========================================================================
 
+  // A writeback that the flush of its own cycle kills is not counted
+  assign late_killed = flush_valid_i && rob_killed(late_wb_o.rob_id, flush_rob_id_i, rob_head_id_i);
+
   always_comb begin
     events = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      events.loads[p]       = ld_wb_valid_o[p];
+      events.loads[p]       = ld_l4[p].valid && ld_l4[p].done;
       events.forwards[p]    = ld_l4[p].valid && ld_l4[p].done
                               && (ld_l4[p].fwd_valid || ld_l4[p].fwd_csb);
-      events.misses[p]      = ld_l4[p].valid && ld_l4[p].owed_set;
+      events.misses[p]      = ld_l4[p].owed_set && (ld_l4[p].valid || ld_half[p].valid);
       events.pred_waits[p]  = ld_l4[p].valid && !ld_l4[p].done
                               && (ld_l4[p].wait_reason == WAIT_DEP);
       events.false_waits[p] = ld_l4[p].valid && ld_l4[p].dep_waited && fwd_false_wait[p];
       events.replay_reason[p] = (ld_l4[p].valid && !ld_l4[p].done) ? ld_l4[p].wait_reason
                                                                     : WAIT_NONE;
     end
-    events.late_loads   = late_wb_valid_o;
+    events.late_loads   = late_wb_valid_o && !late_killed;
     events.stores       = st_cmpl_valid_o;
     events.violations   = lq_squash.valid && lq_squash.violation;
     events.inv_squashes = lq_squash.valid && !lq_squash.violation;

@@ -84,7 +84,8 @@ class tb_review_tests extends tb_test_base;
       "corner_two_stores",
       "corner_4k_alias",
       "corner_same_cycle_resolve",
-      "corner_flush_forward":
+      "corner_flush_forward",
+      "counters_flush_split":
       return 1;
       default: return 0;
     endcase
@@ -114,6 +115,7 @@ class tb_review_tests extends tb_test_base;
       "corner_4k_alias":           corner_4k_alias();
       "corner_same_cycle_resolve": corner_same_cycle_resolve();
       "corner_flush_forward":      corner_flush_forward();
+      "counters_flush_split":      counters_flush_split();
       default:                     tb_error($sformatf("unknown test '%s'", test));
     endcase
   endtask
@@ -1879,6 +1881,123 @@ class tb_review_tests extends tb_test_base;
       cfg.retire_stall_pct = 0;
       finish_round("forwarded load after a branch flush", 300);
       void'(retired_ok(w, "load"));
+    end
+    finish_program();
+  endtask
+
+  // ===========================================================================
+  // Event counters
+  // ===========================================================================
+
+  // Pipe and late writebacks that no flush of their own cycle kills, and the
+  // pipe writebacks that it kills
+  function void count_writebacks(inout longint counted, inout int unsigned killed);
+    tb_sample_t s;
+    tb_drive_t  d;
+    s = env.last_sample;
+    d = env.last_drive;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (!s.ld_wb_valid[p]) continue;
+      if (d.flush_valid && tb_killed(s.ld_wb[p].rob_id, d.flush_rob_id, d.rob_head_id)) killed++;
+      else counted++;
+    end
+    if (s.late_wb_valid && !(d.flush_valid && tb_killed(s.late_wb.rob_id, d.flush_rob_id,
+                                                         d.rob_head_id))) begin
+      counted++;
+    end
+  endfunction
+
+  // Each load hits and is flushed from itself in the cycle of its pipe
+  // writeback, which the core ignores, and then runs again. Two loads that
+  // cross a doubleword, one inside a line and one across two lines, then
+  // miss at the ROB head. CNT_LOADS must match the writebacks that no flush
+  // of their cycle kills, and CNT_MISSES every miss response, the halves'
+  // included.
+  task automatic counters_flush_split();
+    localparam int unsigned Rounds = 8;
+    int          load     [Rounds];
+    int          split    [2];
+    vaddr_t      split_va [2];
+    longint      counted;
+    int unsigned killed;
+    int unsigned misses_start;
+    int unsigned misses_seen;
+    xdata_t      loads_before;
+    xdata_t      loads_after;
+    xdata_t      misses_before;
+    xdata_t      misses_after;
+    directed_cfg();
+    build_env();
+    env.prog.map_data_pages(env.pt, 3, 0);
+    for (int r = 0; r < Rounds; r++) load[r] = add_load(env.prog.page_va(1) + vaddr_t'(r * 64), 1);
+    split_va[0] = env.prog.page_va(2) + 64'h104;
+    split_va[1] = env.prog.page_va(2) + 64'h23c;
+    foreach (split[k]) split[k] = add_load(split_va[k]);
+    start();
+    reg_read(REG_CNT_LOADS, loads_before);
+    reg_read(REG_CNT_MISSES, misses_before);
+    misses_start = env.l1d.misses;
+    counted      = 0;
+    killed       = 0;
+
+    for (int r = 0; r < Rounds && !too_many_errors(); r++) begin
+      int     idx;
+      longint issue;
+      bit     again;
+      env.disp.stop_at = load[r] + 1;
+      wait_dispatched(load[r], "load");
+      idx = env.rob.find_prog(load[r]);
+      issue = tb_cycle + 2;
+      void'(release_issue(load[r], issue));
+      env.rob.q[idx].replay_pending = 1'b1;
+      env.rob.q[idx].replay_cycle   = issue + 4;
+      while (tb_cycle < issue + 5 && !too_many_errors()) begin
+        tick();
+        count_writebacks(counted, killed);
+      end
+      again = 1'b0;
+      for (int i = 0; i < 100 && !again; i++) begin
+        tick();
+        count_writebacks(counted, killed);
+        again = release_issue(load[r], tb_cycle + 2);
+      end
+      if (!again) tb_error("load not dispatched again after the flush");
+      for (int i = 0; i < 300 && env.rob.live_ops() != 0; i++) begin
+        tick();
+        count_writebacks(counted, killed);
+      end
+    end
+    if (killed != Rounds) begin
+      tb_error($sformatf("%0d of %0d loads flushed in their writeback cycle, case not exercised",
+                         killed, Rounds));
+    end
+
+    foreach (split[k]) begin
+      make_absent(split_va[k]);
+      make_absent(split_va[k] + 64'd8);
+      env.disp.stop_at = split[k] + 1;
+      for (int i = 0; i < 600 && !too_many_errors(); i++) begin
+        tick();
+        count_writebacks(counted, killed);
+        if (env.disp.next_prog > split[k] && env.rob.live_ops() == 0) break;
+      end
+    end
+    misses_seen = env.l1d.misses - misses_start;
+    ticks(4);
+    reg_read(REG_CNT_LOADS, loads_after);
+    reg_read(REG_CNT_MISSES, misses_after);
+
+    if (misses_seen < 3) begin
+      tb_error($sformatf("%0d miss responses to the split loads, 3 expected, case not exercised",
+                         misses_seen));
+    end
+    if (loads_after - loads_before != xdata_t'(counted)) begin
+      tb_error($sformatf("CNT_LOADS counted %0d for %0d writebacks not killed in their cycle",
+                         loads_after - loads_before, counted));
+    end
+    if (misses_after - misses_before != xdata_t'(misses_seen)) begin
+      tb_error($sformatf("CNT_MISSES counted %0d for %0d miss responses",
+                         misses_after - misses_before, misses_seen));
     end
     finish_program();
   endtask
