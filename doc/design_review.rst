@@ -502,3 +502,14 @@ those of the *Headway-LSU Microarchitecture Specification*.
        is not counted, and that the misses of the parts of a crossing load
        are. Both counters follow it.
      - ``dv test counters_flush_split``
+   * - RR-5
+     - The behavioural model of the SSIT RAM kept its last read data through
+       idle and write cycles, while the ASAP7 macro drives unknown data in
+       every cycle that does not follow a read. A use of stale SSIT data
+       would have passed every simulation.
+     - Medium
+     - In simulation only, the model drives unknown data in every cycle that
+       does not follow a read, which Verilator turns into random values. The
+       synthesis and proof builds elaborate the model as before.
+     - ``dv test target3_store_sets``, ``dv test predictor_modes``, ``dv
+       test random_mix`` and the other store-set tests

@@ -78,7 +78,19 @@ module hw_ram_1rw #(
       end
     end
 
+`ifdef SYNTHESIS
     assign rdata_o = rdata_q;
+`else
+    // Simulation drives unknown data after an idle or write cycle, as the macro does, so that
+    // a use of stale read data is seen
+    logic read_q;
+
+    always_ff @(posedge clk_i) begin
+      read_q <= req_i && !we_i;
+    end
+
+    assign rdata_o = read_q ? rdata_q : 'x;
+`endif
   end
 
   // ===========================================================================
