@@ -513,3 +513,15 @@ those of the *Headway-LSU Microarchitecture Specification*.
        synthesis and proof builds elaborate the model as before.
      - ``dv test target3_store_sets``, ``dv test predictor_modes``, ``dv
        test random_mix`` and the other store-set tests
+   * - RR-6
+     - The retire count ports had literal widths instead of widths derived
+       from the retire limits of the package, and the top level had no
+       assertions.
+     - Low
+     - The ports take their widths from ``LD_RETIRE_CNT_W`` and
+       ``ST_RETIRE_CNT_W``. The top level asserts that a head completion
+       names the ROB head (Section 3.5), that no L1D request of any kind is
+       sent before the L1D is online (Section 6) and that miss data is not
+       accepted while the ordering unit holds a late-port result
+       (Section 4.3), all of the *Headway-LSU Interface Specification*.
+     - Every top-level test

@@ -2,6 +2,8 @@
 // hw_lsu.sv : Headway-LSU top level
 // =============================================================================
 
+`include "hw_assert.svh"
+
 module hw_lsu
   import hw_lsu_pkg::*;
 #(
@@ -49,8 +51,8 @@ module hw_lsu
 
   // ROB
   input  rob_id_t                           rob_head_id_i,
-  input  logic        [2:0]                 ld_retire_cnt_i,
-  input  logic        [1:0]                 st_retire_cnt_i,
+  input  logic        [LD_RETIRE_CNT_W-1:0] ld_retire_cnt_i,
+  input  logic        [ST_RETIRE_CNT_W-1:0] st_retire_cnt_i,
   input  logic                              flush_valid_i,
   input  rob_id_t                           flush_rob_id_i,
   output logic                              replay_valid_o,
@@ -533,5 +535,15 @@ module hw_lsu
     .mode_o          (pred_mode),
     .clear_period_o  (clear_period)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HW_ASSERT(a_cmpl_at_head, head_cmpl_valid_o |-> (head_cmpl_o.rob_id == rob_head_id_i))
+  `HW_ASSERT_NEVER(a_l1d_request_offline,
+                   !l1d_online && ((l1d_ld_req_valid_o != '0) || l1d_wr_valid_o || l1d_amo_valid_o
+                                   || (l1d_pf_valid_o != '0)))
+  `HW_ASSERT_NEVER(a_fill_ready_late_held, l1d_fill_ready_o && late_req.busy)
 
 endmodule

@@ -71,6 +71,8 @@ package hw_lsu_pkg;
   localparam int unsigned SSID_W      = $clog2(LFST_DEPTH);
   localparam int unsigned LQ_CNT_W    = $clog2(LQ_DEPTH + 1);
   localparam int unsigned SQ_CNT_W    = $clog2(SQ_DEPTH + 1);
+  localparam int unsigned LD_RETIRE_CNT_W = $clog2(LD_RETIRE_W + 1);
+  localparam int unsigned ST_RETIRE_CNT_W = $clog2(ST_RETIRE_W + 1);
 
   localparam int unsigned REG_ADDR_W  = 8;
 

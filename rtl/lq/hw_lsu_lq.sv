@@ -21,10 +21,10 @@ module hw_lsu_lq
     output lq_cnt_t                      count_o,
 
     // ROB
-    input rob_id_t       rob_head_id_i,
-    input logic    [2:0] retire_cnt_i,
-    input logic          flush_valid_i,
-    input rob_id_t       flush_rob_id_i,
+    input rob_id_t                       rob_head_id_i,
+    input logic    [LD_RETIRE_CNT_W-1:0] retire_cnt_i,
+    input logic                          flush_valid_i,
+    input rob_id_t                       flush_rob_id_i,
 
     // Load pipes
     output lq_replay_t  [LD_PIPES-1:0] replay_o,
@@ -179,7 +179,7 @@ module hw_lsu_lq
   always_comb begin
     retire = '0;
     for (int k = 0; k < LD_RETIRE_W; k++) begin
-      if (3'(k) < retire_cnt_i) begin
+      if (LD_RETIRE_CNT_W'(k) < retire_cnt_i) begin
         retire[lq_ptr_add(head_q, k).idx] = 1'b1;
       end
     end
@@ -735,7 +735,7 @@ module hw_lsu_lq
   `HW_ASSERT_NEVER(a_late_fill_unsearched, |(fill_wb & ~searched_q))
   `HW_ASSERT_KNOWN(a_late_known, late_wb_valid_o)
   `HW_ASSERT_KNOWN(a_fill_ready_known, fill_ready_o)
-  `HW_ASSERT_NEVER(a_retire_width, retire_cnt_i > 3'(LD_RETIRE_W))
+  `HW_ASSERT_NEVER(a_retire_width, retire_cnt_i > LD_RETIRE_CNT_W'(LD_RETIRE_W))
 
   for (genvar l = 0; l < LANES; l++) begin : g_assert_lane
     `HW_ASSERT_ONEHOT0(a_alloc_lane, alloc_to_lane[l])

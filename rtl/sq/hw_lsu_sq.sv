@@ -19,10 +19,10 @@ module hw_lsu_sq
     output sq_cnt_t                      count_o,
 
     // ROB
-    input rob_id_t       rob_head_id_i,
-    input logic    [1:0] retire_cnt_i,
-    input logic          flush_valid_i,
-    input rob_id_t       flush_rob_id_i,
+    input rob_id_t                       rob_head_id_i,
+    input logic    [ST_RETIRE_CNT_W-1:0] retire_cnt_i,
+    input logic                          flush_valid_i,
+    input rob_id_t                       flush_rob_id_i,
 
     // Store pipes
     output st_replay_t [ST_PIPES-1:0] replay_o,

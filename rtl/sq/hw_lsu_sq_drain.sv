@@ -11,11 +11,11 @@ module hw_lsu_sq_drain
     input logic rst_ni,
 
     // Commit
-    input  logic    [         1:0] retire_cnt_i,
-    output sq_ptr_t                cmt_o,
-    output logic    [SQ_DEPTH-1:0] cmt_sel_o,
-    output logic    [SQ_DEPTH-1:0] commit_o,
-    output logic    [  SQ_IDX_W:0] committed_cnt_o,
+    input  logic    [ST_RETIRE_CNT_W-1:0] retire_cnt_i,
+    output sq_ptr_t                       cmt_o,
+    output logic    [       SQ_DEPTH-1:0] cmt_sel_o,
+    output logic    [       SQ_DEPTH-1:0] commit_o,
+    output logic    [         SQ_IDX_W:0] committed_cnt_o,
 
     // Head
     output sq_ptr_t                head_o,
@@ -98,7 +98,7 @@ module hw_lsu_sq_drain
       commit_o  = cmt_sel_q;
       cmt_sel_d = rotate(cmt_sel_q, 1);
     end
-    if (retire_cnt_i == 2'd2) begin
+    if (retire_cnt_i == ST_RETIRE_CNT_W'(2)) begin
       commit_o  = commit_o | rotate(cmt_sel_q, 1);
       cmt_sel_d = rotate(cmt_sel_q, 2);
     end
@@ -212,7 +212,7 @@ module hw_lsu_sq_drain
   // Assertions
   // ===========================================================================
 
-  `HW_ASSERT_NEVER(a_retire_range, retire_cnt_i > 2'(ST_RETIRE_W))
+  `HW_ASSERT_NEVER(a_retire_range, retire_cnt_i > ST_RETIRE_CNT_W'(ST_RETIRE_W))
   `HW_ASSERT_NEVER(a_accept_order, csb_accept_i[1] && !csb_accept_i[0])
   `HW_ASSERT_NEVER(a_accept_unoffered,
                    |(csb_accept_i & ~{csb_insert_o[1].valid, csb_insert_o[0].valid}))
