@@ -509,8 +509,9 @@ those of the *Headway-LSU Microarchitecture Specification*.
        would have passed every simulation.
      - Medium
      - In simulation only, the model drives unknown data in every cycle that
-       does not follow a read, which Verilator turns into random values. The
-       synthesis and proof builds elaborate the model as before.
+       does not follow a read. Verilator turns it into one random value for
+       the whole run (``--x-assign unique``). The synthesis and proof builds
+       elaborate the model as before.
      - ``dv test target3_store_sets``, ``dv test predictor_modes``, ``dv
        test random_mix`` and the other store-set tests
    * - RR-6
