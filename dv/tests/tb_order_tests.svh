@@ -874,7 +874,8 @@ class tb_order_tests extends tb_review_tests;
       end
 
       // An SC that fails in its arm cycle will never be performed
-      if (arm >= 0 && shown < 0 && !(mon.drop_cycle.exists(sc[r]) && mon.drop_cycle[sc[r]] == arm + 1)) begin
+      if (arm >= 0 && shown < 0 &&
+          !(mon.drop_cycle.exists(sc[r]) && mon.drop_cycle[sc[r]] == arm + 1)) begin
         tb_error($sformatf("head busy still high in cycle %0d for an SC that failed when armed in %0d",
                            arm + 1, arm));
       end
