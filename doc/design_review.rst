@@ -16,7 +16,8 @@ CSB hold entries back and, in the RVWMO build, drain out of order found the
 cases numbered from CSB-1 on. The review of the change that
 takes the ROB ports off the S2 pick of the violation search, and in the RVTSO
 build picks the four oldest LQ entries apart, found the cases numbered from
-S2-1 on. A killed load reported as the violator, a killed LQ candidate beside
+S2-1 on. The review of the RTL before release found the cases numbered from
+RR-1 on. A killed load reported as the violator, a killed LQ candidate beside
 an older spared load in L2, L3 or L4 or in the LQ, and a flush in S2 followed
 by a flush in S3 found no fault and are run by ``dv test s2_flush_pick``. The
 RVTSO window with fewer than four valid entries, with a retire count of four,
@@ -449,3 +450,79 @@ those of the *Headway-LSU Microarchitecture Specification*.
        of L2, is added to the table of S2 inputs in Section 7.1. Documentation
        only, with no RTL change.
      - ``dv test split_load_marks``
+   * - RR-1
+     - The core resets while the L1D still owes the response of an accepted
+       AMO. The response arrives after the reset, with ``l1d_idle_i`` low
+       until then, as Sections 4.2 and 6 of the *Headway-LSU Interface
+       Specification* allow. The ordering unit drops it correctly, but its
+       assertion that every atomic response is taken was not gated by the
+       L1D being online, as those of the CSB and the LQ are, so a legal run
+       failed.
+     - Low
+     - The assertion takes only responses that arrive while the L1D is
+       online. No change to the logic.
+     - ``dv test reset_atomic_owed``, which resets twice while an AMO
+       response is owed and then runs atomics after each reset
+   * - RR-2
+     - An SC whose reservation is lost in its arm cycle fails locally and
+       sends no request, but head busy stayed high until the SC retired.
+       The ROB could not take an interrupt on an SC that would never reach
+       the L1D, and a flush of the head in the writeback state would have
+       left head busy set. The comment of that state said that no operation
+       there had raised head busy.
+     - Low
+     - The rule of the *Headway-LSU Interface Specification*, Section 3.6,
+       ties head busy to an atomic that has been or may be performed, so
+       head busy falls in the cycle after the local failure, and a flush in
+       the writeback state clears it. Section 3.6 now states this case.
+       Section 9.4.
+     - ``dv test sc_inval_at_send``, which now checks that head busy falls
+       in the cycle after the arm cycle of an SC that sent no request
+   * - RR-3
+     - A load behind an incomplete FENCE R,R still ran its SQ search in L1
+       and L2. The search found its predicted store unresolved and set the
+       dependence-wait record, while L3 parked the load with
+       ``WAIT_BARRIER``. Its replay after the fence then counted a false
+       wait although the load never waited with reason 1, so
+       ``CNT_FALSE_WAITS`` counted too many.
+     - Low
+     - The load pipe shows a load held by the barrier to the search without
+       its predicted store, so the record is set only by a pass that parks
+       with ``WAIT_DEP``. Section 6.6.
+     - ``dv test false_wait_barrier``, and ``dv test target3_store_sets``
+       for the target figures
+   * - RR-4
+     - ``CNT_LOADS`` counted every pipe writeback, including that of a load
+       killed by the flush of its own L4 cycle, which ``CNT_FORWARDS`` left
+       out. ``CNT_MISSES`` took the L4 valid, which is low for the halves of
+       a load that crosses a doubleword, so their misses were never counted.
+     - Low
+     - The *Headway-LSU Interface Specification*, Section 5, now states that
+       a writeback or late-port result killed by the flush of its own cycle
+       is not counted, and that the misses of the parts of a crossing load
+       are. Both counters follow it.
+     - ``dv test counters_flush_split``
+   * - RR-5
+     - The behavioural model of the SSIT RAM kept its last read data through
+       idle and write cycles, while the ASAP7 macro drives unknown data in
+       every cycle that does not follow a read. A use of stale SSIT data
+       would have passed every simulation.
+     - Medium
+     - In simulation only, the model drives unknown data in every cycle that
+       does not follow a read. Verilator turns it into one random value for
+       the whole run (``--x-assign unique``). The synthesis and proof builds
+       elaborate the model as before.
+     - ``dv test target3_store_sets``, ``dv test predictor_modes``, ``dv
+       test random_mix`` and the other store-set tests
+   * - RR-6
+     - The retire count ports had literal widths instead of widths derived
+       from the retire limits of the package, and the top level had no
+       assertions.
+     - Low
+     - The ports take their widths from ``LD_RETIRE_CNT_W`` and
+       ``ST_RETIRE_CNT_W``. The top level asserts that a head completion
+       names the ROB head (Section 3.5), that no L1D request of any kind is
+       sent before the L1D is online (Section 6) and that miss data is not
+       accepted while the ordering unit holds a late-port result
+       (Section 4.3), all of the *Headway-LSU Interface Specification*.
+     - Every top-level test

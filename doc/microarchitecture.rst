@@ -630,7 +630,10 @@ The forwarding unit keeps one bit per LQ index. The bit is set when a pass of
 that index parks with ``WAIT_DEP`` in L3, and it is read and cleared when the
 next pass of the index reaches L2. That pass is the replay after the wait, or
 the first pass of a new load in the index when the waiting load was killed,
-which the pipe tells apart by its ``dep_waited`` flag.
+which the pipe tells apart by its ``dep_waited`` flag. A load held by the
+barrier parks with ``WAIT_BARRIER`` whatever the search finds, so the pipe
+shows its pass to the search without its predicted store, and the bit stays
+clear.
 
 On the replay the predicted store is compared with the load as in the search
 of Section 5.2, on the page offset and byte mask in L1 and on the physical
@@ -1065,8 +1068,9 @@ An LR, AMO or SC that may reach the L1D is armed first. Head busy rises in
 the arm cycle, the request is shown in the next, and head busy falls once the
 ROB head has moved past the operation. A flush that kills the operation in
 the arm cycle cancels it. For an SC the reservation is checked again in the
-arm cycle, and an SC that has lost it fails locally. The store data is sent as
-written, and the ``aq`` and ``rl`` bits of the request are forced on in the
+arm cycle, and an SC that has lost it fails locally, with head busy low
+from the next cycle on, because it will never reach the L1D. The store data
+is sent as written, and the ``aq`` and ``rl`` bits of the request are forced on in the
 RVTSO build. The zero-extend bit of a slot is used for loads only, so the
 result of an LR or AMO of a word is always sign-extended.
 

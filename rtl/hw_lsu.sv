@@ -2,6 +2,8 @@
 // hw_lsu.sv : Headway-LSU top level
 // =============================================================================
 
+`include "hw_assert.svh"
+
 module hw_lsu
   import hw_lsu_pkg::*;
 #(
@@ -49,8 +51,8 @@ module hw_lsu
 
   // ROB
   input  rob_id_t                           rob_head_id_i,
-  input  logic        [2:0]                 ld_retire_cnt_i,
-  input  logic        [1:0]                 st_retire_cnt_i,
+  input  logic        [LD_RETIRE_CNT_W-1:0] ld_retire_cnt_i,
+  input  logic        [ST_RETIRE_CNT_W-1:0] st_retire_cnt_i,
   input  logic                              flush_valid_i,
   input  rob_id_t                           flush_rob_id_i,
   output logic                              replay_valid_o,
@@ -177,6 +179,7 @@ module hw_lsu
   logic                          unused_half;
 
   lsu_events_t                   events;
+  logic                          late_killed;
 
   // ===========================================================================
   // Dispatch and store-set predictor
@@ -493,20 +496,23 @@ module hw_lsu
   // Registers and event counters
   // ===========================================================================
 
+  // A writeback that the flush of its own cycle kills is not counted
+  assign late_killed = flush_valid_i && rob_killed(late_wb_o.rob_id, flush_rob_id_i, rob_head_id_i);
+
   always_comb begin
     events = '0;
     for (int p = 0; p < LD_PIPES; p++) begin
-      events.loads[p]       = ld_wb_valid_o[p];
+      events.loads[p]       = ld_l4[p].valid && ld_l4[p].done;
       events.forwards[p]    = ld_l4[p].valid && ld_l4[p].done
                               && (ld_l4[p].fwd_valid || ld_l4[p].fwd_csb);
-      events.misses[p]      = ld_l4[p].valid && ld_l4[p].owed_set;
+      events.misses[p]      = ld_l4[p].owed_set && (ld_l4[p].valid || ld_half[p].valid);
       events.pred_waits[p]  = ld_l4[p].valid && !ld_l4[p].done
                               && (ld_l4[p].wait_reason == WAIT_DEP);
       events.false_waits[p] = ld_l4[p].valid && ld_l4[p].dep_waited && fwd_false_wait[p];
       events.replay_reason[p] = (ld_l4[p].valid && !ld_l4[p].done) ? ld_l4[p].wait_reason
                                                                     : WAIT_NONE;
     end
-    events.late_loads   = late_wb_valid_o;
+    events.late_loads   = late_wb_valid_o && !late_killed;
     events.stores       = st_cmpl_valid_o;
     events.violations   = lq_squash.valid && lq_squash.violation;
     events.inv_squashes = lq_squash.valid && !lq_squash.violation;
@@ -529,5 +535,15 @@ module hw_lsu
     .mode_o          (pred_mode),
     .clear_period_o  (clear_period)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HW_ASSERT(a_cmpl_at_head, head_cmpl_valid_o |-> (head_cmpl_o.rob_id == rob_head_id_i))
+  `HW_ASSERT_NEVER(a_l1d_request_offline,
+                   !l1d_online && ((l1d_ld_req_valid_o != '0) || l1d_wr_valid_o || l1d_amo_valid_o
+                                   || (l1d_pf_valid_o != '0)))
+  `HW_ASSERT_NEVER(a_fill_ready_late_held, l1d_fill_ready_o && late_req.busy)
 
 endmodule

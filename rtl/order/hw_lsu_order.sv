@@ -416,6 +416,7 @@ module hw_lsu_order
           busy_d  = 1'b0;
           state_d = ORD_IDLE;
         end else if ((op_q.op == OP_SC) && !armed_sc_ok) begin
+          busy_d       = 1'b0;
           late_valid_d = 1'b1;
           sc_consume   = 1'b1;
           state_d      = ORD_WB;
@@ -446,10 +447,11 @@ module hw_lsu_order
         end
       end
 
-      // Only a local SC failure or a split load can be flushed here, because neither raised
-      // head busy
+      // Only a local SC failure or a split load can be flushed here, because neither holds
+      // head busy. An SC that failed in ORD_ARM dropped it on the way.
       ORD_WB: begin
         if (op_killed) begin
+          busy_d       = 1'b0;
           late_valid_d = 1'b0;
           state_d      = ORD_IDLE;
         end else if (late_gnt_i) begin
@@ -554,7 +556,8 @@ module hw_lsu_order
   `HW_ASSERT_HANDSHAKE(a_amo_handshake, amo_valid_o, amo_ready_i, amo_o)
   `HW_ASSERT(a_late_handshake, (late_req_o.valid && !late_gnt_i) |=> late_valid_q)
   `HW_ASSERT(a_late_stable, (late_req_o.valid && !late_gnt_i) |=> $stable(late_wb_q))
-  `HW_ASSERT_NEVER(a_rsp_unexpected, amo_rsp_valid_i && !rsp_take)
+  // A response owed from before a reset can arrive while the L1D is still offline
+  `HW_ASSERT_NEVER(a_rsp_unexpected, amo_rsp_valid_i && l1d_online_i && !rsp_take)
   `HW_ASSERT_NEVER(a_busy_head_flushed, busy_q && (state_q != ORD_ARM) && op_killed)
   `HW_ASSERT_NEVER(a_request_without_busy, amo_valid_o && !head_busy_o)
   `HW_ASSERT(a_busy_leads_request, $rose(amo_valid_o) |-> $past(head_busy_o))
