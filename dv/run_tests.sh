@@ -52,8 +52,13 @@ export build_dir logs coverage timeout_s
 
 jobs_file=$logs/jobs
 : > "$jobs_file"
+# A name test:BUILD in the list runs on that build only
 for build in "${builds[@]}"; do
   grep -v '^[[:space:]]*$' "$test_list" | while read -r name seed extra; do
+    if [[ "$name" == *:* ]]; then
+      [[ "${name#*:}" == "$build" ]] || continue
+      name=${name%%:*}
+    fi
     rm -f "$logs/${name//\//.}.$build.log.result"
     echo "$build $name $seed${extra:+ $extra}" >> "$jobs_file"
   done

@@ -61,6 +61,10 @@ for build in "${builds[@]}"; do
   files=()
   missing=0
   while read -r name _; do
+    if [[ "$name" == *:* ]]; then
+      [[ "${name#*:}" == "$build" ]] || continue
+      name=${name%%:*}
+    fi
     file=$data_dir/$build/${name//\//.}.dat
     model=$model_dir/$build/Vtb
     [[ "$name" == */* ]] && model=$model_dir/unit_${name%%/*}/$build/Vtb

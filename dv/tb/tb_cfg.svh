@@ -34,6 +34,10 @@ class tb_cfg;
   int unsigned replay_delay_max   = 3;
   int unsigned branch_delay_max   = 20;
 
+  // Retires a load in the cycle of its replay request, which the interface
+  // forbids. Only the negative test of that rule sets it.
+  bit          retire_named       = 0;
+
   // ---------------------------------------------------------------------------
   // DTLB
   // ---------------------------------------------------------------------------

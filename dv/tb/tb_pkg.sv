@@ -91,8 +91,10 @@ package tb_pkg;
   } tb_sample_t;
 
   // Loads that the ROB means to retire in a cycle, oldest first, each with
-  // the number of SQ-holding operations retired ahead of it
+  // the number of SQ-holding operations retired ahead of it. A plan with
+  // retire_named set breaks the ROB rule on purpose, for a negative test.
   typedef struct packed {
+    logic                        retire_named;
     rob_id_t [LD_RETIRE_W-1:0]   ld_rob_id;
     logic [LD_RETIRE_W-1:0][1:0] st_before;
   } tb_retire_plan_t;
@@ -101,6 +103,7 @@ package tb_pkg;
   // same cycle, so the retire counts follow the request combinationally
   function automatic tb_drive_t tb_hold_named(tb_drive_t d, tb_retire_plan_t plan,
                                               logic replay_valid, rob_id_t replay_rob_id);
+    if (plan.retire_named) return d;
     for (int k = LD_RETIRE_W - 1; k >= 0; k--) begin
       if (replay_valid && k < int'(d.ld_retire_cnt) && plan.ld_rob_id[k] == replay_rob_id) begin
         d.ld_retire_cnt = 3'(k);
@@ -219,6 +222,32 @@ package tb_pkg;
 
   function automatic void tb_info(string msg);
     $display("INFO  cycle %0d: %s", tb_cycle, msg);
+  endfunction
+
+  // ===========================================================================
+  // Expected check failures and waived checks
+  // ===========================================================================
+  // Only the checker assertion named by tb_expected_check is counted instead
+  // of failing, and only a test that breaks a rule on purpose names one. The
+  // test then fails unless that assertion fired.
+
+  string       tb_expected_check;
+  int unsigned tb_expected_fires;
+  string       tb_replay_bound_waiver;
+
+  function automatic void tb_check_failed(string check, string msg);
+    if (tb_expected_check != "" && check == tb_expected_check) begin
+      tb_expected_fires++;
+      $display("EXPECTED cycle %0d: %s: %s", tb_cycle, check, msg);
+    end else begin
+      tb_error(msg);
+    end
+  endfunction
+
+  // A test whose ROB must flush later than the bound F turns that one check
+  // off, and the protocol checker prints the reason
+  function automatic void tb_waive_replay_bound(string reason);
+    tb_replay_bound_waiver = reason;
   endfunction
 
   // ===========================================================================

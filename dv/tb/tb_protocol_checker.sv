@@ -281,6 +281,99 @@ module tb_protocol_checker
     end
   end
 
+  // ===========================================================================
+  // Replay request to flush bound
+  // ===========================================================================
+  // The ROB flushes from a load named by a replay request within F cycles of
+  // the request, unless an older flush kills the load first. A slot holds
+  // each named load that is owed that flush, with the cycles since its first
+  // request. A load retired in the cycle of its request is left to
+  // a_named_not_retired. A test whose ROB must be slower waives the check.
+
+  localparam int unsigned ReplayFlushMax = 8;
+  localparam int unsigned OwedSlots      = 16;
+
+  logic        owed_valid_q[OwedSlots];
+  rob_id_t     owed_id_q   [OwedSlots];
+  int unsigned owed_age_q  [OwedSlots];
+  logic        bound_waived_q;
+  logic        waiver_shown_q = 1'b0;
+  logic        flush_overdue;
+  rob_id_t     overdue_id;
+
+  function automatic logic flush_kills(rob_id_t id);
+    return flush_valid_i && tb_killed(id, flush_rob_id_i, rob_head_id_i);
+  endfunction
+
+  always_comb begin
+    flush_overdue = 1'b0;
+    overdue_id    = '0;
+    for (int s = 0; s < OwedSlots; s++) begin
+      if (owed_valid_q[s] && owed_age_q[s] >= ReplayFlushMax && !flush_kills(owed_id_q[s])) begin
+        flush_overdue = 1'b1;
+        overdue_id    = owed_id_q[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < OwedSlots; s++) begin
+        owed_valid_q[s] <= 1'b0;
+        owed_id_q[s]    <= '0;
+        owed_age_q[s]   <= 0;
+      end
+    end else begin
+      logic placed;
+      placed = 1'b0;
+
+      // Answered, reported or one cycle older
+      for (int s = 0; s < OwedSlots; s++) begin
+        if (owed_valid_q[s]) begin
+          if (flush_kills(owed_id_q[s]) || owed_age_q[s] >= ReplayFlushMax) begin
+            owed_valid_q[s] <= 1'b0;
+          end else begin
+            owed_age_q[s] <= owed_age_q[s] + 1;
+          end
+          if (replay_valid_o && owed_id_q[s] == replay_rob_id_o) placed = 1'b1;
+        end
+      end
+
+      // New request
+      if (replay_valid_o && !placed && !named_retires && !bound_waived_q &&
+          !flush_kills(replay_rob_id_o)) begin
+        for (int s = 0; s < OwedSlots; s++) begin
+          if (!owed_valid_q[s] && !placed) begin
+            owed_valid_q[s] <= 1'b1;
+            owed_id_q[s]    <= replay_rob_id_o;
+            owed_age_q[s]   <= 1;
+            placed = 1'b1;
+          end
+        end
+        if (!placed) tb_error("testbench: more loads owed a replay flush than the bound allows");
+      end
+    end
+  end
+
+  // Waiver and its reason, shown once
+  always_ff @(posedge clk_i) begin
+    bound_waived_q <= tb_replay_bound_waiver != "";
+    if (tb_replay_bound_waiver != "" && !waiver_shown_q) begin
+      tb_info($sformatf("replay request to flush bound F = %0d not checked in this test: %s",
+                        ReplayFlushMax, tb_replay_bound_waiver));
+      waiver_shown_q <= 1'b1;
+    end
+  end
+
+  // verilog_format: off
+
+  a_replay_flush_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || bound_waived_q) !flush_overdue)
+  else tb_error($sformatf("testbench: ROB does not flush from rob %0d within %0d cycles of its replay request",
+                          overdue_id, ReplayFlushMax));
+
+  // verilog_format: on
+
   // Properties keep their hand layout because the formatter splits $past()
   // and $stable() calls across lines.
   // verilog_format: off
@@ -396,13 +489,12 @@ module tb_protocol_checker
   // ROB head, atomics and registers
   // ===========================================================================
 
-  // The interface gives no bound on the flush that follows a request, so
-  // only the retirement of the named load is checked
   a_named_not_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    replay_valid_o |-> !named_retires)
-  else tb_error($sformatf("testbench: ROB retires rob %0d in the cycle of its replay request",
-                          replay_rob_id_o));
+  else tb_check_failed("a_named_not_retired",
+                       $sformatf("testbench: ROB retires rob %0d in the cycle of its replay request",
+                                 replay_rob_id_o));
 
   a_no_busy_head_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -60,6 +60,8 @@ class tb_rob;
   exc_cause_e          trap_log          [$];
   rob_id_t             written_back      [$];
   rob_id_t             replay_log        [$];
+  rob_id_t             named_plan_ids    [$];
+  longint              named_plan_cycles [$];
 
   function new(tb_cfg cfg, tb_random rng, tb_ref_model ref_model, tb_page_table pt);
     this.cfg       = cfg;
@@ -328,7 +330,8 @@ class tb_rob;
   endfunction
 
   // The named load and everything younger stay, and the counts that reached
-  // the LSU are checked against what is left in apply_retire
+  // the LSU are checked against what is left in apply_retire. Every request
+  // that names a load of the cycle's retirement is logged with its cycle.
   function void hold_named(rob_id_t id);
     int idx;
     idx = find(id);
@@ -337,6 +340,10 @@ class tb_rob;
       return;
     end
     if (idx < int'(retire_cur)) begin
+      named_plan_ids.push_back(id);
+      named_plan_cycles.push_back(tb_cycle);
+    end
+    if (idx < int'(retire_cur) && !plan_cur.retire_named) begin
       if (tb_trace) $display("TRACE %0d: retirement held at %s", tb_cycle, describe(idx));
       retire_cur = idx;
       held_retires++;
@@ -556,8 +563,9 @@ class tb_rob;
         retire_next++;
       end
     end
-    ld_retire_next = 3'(loads);
-    st_retire_next = 2'(stores);
+    ld_retire_next         = 3'(loads);
+    st_retire_next         = 2'(stores);
+    plan_next.retire_named = cfg.retire_named;
   endfunction
 
   // Move the decisions into the drive of the next cycle

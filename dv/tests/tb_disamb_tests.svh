@@ -669,10 +669,11 @@ class tb_disamb_tests extends tb_review_tests;
   // DR-14: dispatch held through every training cycle
   // ===========================================================================
 
-  // The ROB delays the flush of each trained violation, so that the dispatch
-  // ready shows the training hold alone. Dispatch is idle, so the training
-  // read finds idle SSIT copies and only the writes hold dispatch: two for a
-  // first training, one for a join.
+  // The ROB flushes each trained violation eight cycles after its request,
+  // the bound F, and dispatch ready is counted up to the cycle before the
+  // flush, so that it shows the training hold alone. Dispatch is idle, so
+  // the training read finds idle SSIT copies and only the writes hold
+  // dispatch: two for a first training, one for a join.
   task automatic dr14_training_hold();
     localparam int unsigned Rounds = 4;
     int          store   [Rounds];
@@ -726,8 +727,10 @@ class tb_disamb_tests extends tb_review_tests;
         tb_error($sformatf("round %0d: no violation to train", r));
         return;
       end
+      idx = env.rob.find_prog(load[r]);
+      if (idx >= 0) env.rob.q[idx].replay_cycle = request + 8;
       for (int i = 0; i < 24; i++) cycle();
-      held = ready_low(request - 4, request + 20);
+      held = ready_low(request - 4, request + 7);
       tb_info($sformatf(
               "round %0d: dispatch ready low for %0d cycles around the training", r, held));
       if (held != expected[r]) begin
@@ -738,8 +741,6 @@ class tb_disamb_tests extends tb_review_tests;
                  expected[r]
                  ));
       end
-      idx = env.rob.find_prog(load[r]);
-      if (idx >= 0) env.rob.q[idx].replay_cycle = tb_cycle + 2;
       finish_round($sformatf("round %0d", r), 300);
     end
     finish_program();

@@ -812,6 +812,8 @@ class tb_squash_tests extends tb_review_tests;
     cfg.tlb_evict_permille  = 0;
     cfg.replay_delay_max    = 1_000_000;
     cfg.hang_cycles         = 8000;
+    tb_waive_replay_bound({"the ROB holds each violation flush until its load has written back, ",
+                           "so that the monitor sees the pass the load took its value from"});
     build_env();
     start_monitor();
     hold_replays = 1'b1;

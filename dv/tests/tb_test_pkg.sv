@@ -20,6 +20,7 @@ package tb_test_pkg;
   `include "tb_s2_review_tests.svh"
   `include "tb_order_tests.svh"
   `include "tb_gap_tests.svh"
+  `include "tb_replay_tests.svh"
   `include "tb_tests.svh"
 
 endpackage

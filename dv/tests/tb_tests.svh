@@ -37,6 +37,9 @@ class tb_tests extends tb_test_base;
       default: run_directed();
     endcase
     if (env != null) env.report();
+    if (tb_expected_check != "" && tb_expected_fires == 0) begin
+      tb_error($sformatf("%s was expected to fire and never did", tb_expected_check));
+    end
     if (tb_errors == 0) $display("PASS %s %s", name, build_name());
     else $display("FAIL %s %s (%0d errors)", name, build_name(), tb_errors);
   endtask
@@ -55,8 +58,9 @@ class tb_tests extends tb_test_base;
     tb_gap_tests       gap      = new(this);
     tb_s2_review_tests s2       = new(this);
     tb_model_tests     model    = new(this);
+    tb_replay_tests    replay   = new(this);
     tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, head, split, lq_split, order,
-                                    gap, s2, model};
+                                    gap, s2, model, replay};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);
