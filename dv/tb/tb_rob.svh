@@ -39,6 +39,9 @@ class tb_rob;
   lq_ptr_t             exp_lq_head;
   sq_ptr_t             exp_sq_head;
 
+  // head_busy_o of the last cycle, which holds back a flush of the head
+  logic                head_busy_seen;
+
   // Interrupt taken by the first flush of the head that reaches the LSU
   bit                  interrupt_pending;
   bit                  interrupt_when_empty;
@@ -78,6 +81,7 @@ class tb_rob;
     flush_next_id     = '0;
     flush_next_kind   = FLUSH_NONE;
     flush_cur_kind    = FLUSH_NONE;
+    head_busy_seen    = 1'b0;
     retire_next       = 0;
     ld_retire_next    = '0;
     st_retire_next    = '0;
@@ -455,6 +459,7 @@ class tb_rob;
   endfunction
 
   function void observe(tb_sample_t s, tb_drive_t d);
+    head_busy_seen = s.head_busy;
     for (int p = 0; p < LD_PIPES; p++) begin
       if (s.ld_wb_valid[p]) writeback(s.ld_wb[p], $sformatf("load pipe %0d", p));
     end
@@ -495,15 +500,19 @@ class tb_rob;
   function void decide();
     int          best;
     flush_kind_e best_kind;
+    int          replay_idx;
+    int          wanted;
     int          limit;
     int unsigned loads;
     int unsigned stores;
 
-    best      = -1;
-    best_kind = FLUSH_NONE;
+    best       = -1;
+    best_kind  = FLUSH_NONE;
+    replay_idx = -1;
     if (q.size() > 0 && q[0].exc && !q[0].wrong_path) pick_flush(0, FLUSH_TRAP, best, best_kind);
     foreach (q[i]) begin
       if (q[i].replay_pending && q[i].replay_cycle <= tb_cycle + 1) begin
+        replay_idx = i;
         pick_flush(i, FLUSH_REPLAY, best, best_kind);
         break;
       end
@@ -530,6 +539,14 @@ class tb_rob;
       idx = int'(rng.range(0, q.size() - 1));
       if (!q[idx].phantom && !q[idx].wrong_path) pick_flush(idx, FLUSH_NUKE, best, best_kind);
     end
+    // A flush of a busy head would be held back at the LSU, so a due replay
+    // flush of a younger load goes first. Nothing retires while the head
+    // flush is still wanted.
+    wanted = best;
+    if (best == 0 && head_busy_seen && replay_idx > 0) begin
+      best      = replay_idx;
+      best_kind = FLUSH_REPLAY;
+    end
     flush_next      = best >= 0;
     flush_next_id   = (best >= 0) ? q[best].rob_id : '0;
     flush_next_kind = best_kind;
@@ -542,7 +559,7 @@ class tb_rob;
     end
 
     // Retire completed operations older than the flush point
-    limit           = (best >= 0) ? best : q.size();
+    limit           = (wanted >= 0) ? wanted : q.size();
     loads           = 0;
     stores          = 0;
     retire_next     = 0;
