@@ -434,9 +434,8 @@ Microarchitecture Specification*.
        testbench ROB cuts its retire counts in the request cycle at the
        named load and reports a request for a load that is not in flight.
        The protocol checker asserts that no load is retired in the cycle in
-       which it is named. The interface gives no bound on the flush that
-       follows a request, so that flush is not checked by an assertion. No
-       RTL change.
+       which it is named. The flush that follows a request is bounded by
+       S2-3. No RTL change.
      - ``dv test s2_inval_window``, whose write cases name X in the cycle in
        which the ROB would retire it and check that the ROB holds X, that
        the flush from X kills M and Y, and that M and Y retire with the new
@@ -454,3 +453,51 @@ Microarchitecture Specification*.
        kill of L2, is added to the table of S2 inputs in Section
        "Violations and recovery". Documentation only, with no RTL change.
      - ``dv test split_load_marks``
+   * - S2-3
+     - The interface gave no bound on the flush that follows a replay
+       request. A ROB that delays it keeps the named load and every younger
+       operation in flight, so no bound from dispatch to retirement can be
+       stated, and a late flush is caught only by the hang check of the
+       testbench ROB.
+     - Low
+     - The *Interface Specification*, section "ROB", states that the ROB
+       flushes from a named load within *F* = 8 cycles of the request,
+       unless an older flush kills the load first, and the progress bound
+       section lists *F* with the other environment bounds. The protocol
+       checker asserts it (``a_replay_flush_bound``). The testbench ROB
+       flushes one to three cycles after a request by default, and a flush
+       of the ROB head that ``head_busy_o`` would hold back no longer
+       delays the flush of a younger named load, which
+       ``review_amo_retire`` showed on RVWMO. The two tests that hold each
+       flush until the load has written back waive the assertion and print
+       why, and ``dr14_training_hold`` flushes exactly at the bound. No RTL
+       change.
+     - Every ``dv test`` of the top-level and litmus testbenches except
+       ``squash_random`` and ``squash_cross_page``
+   * - S2-4
+     - RVWMO: a marked load named in the cycle in which the ROB would
+       retire it was reached by no test, so the rule of S2-1 was run on
+       RVTSO only.
+     - Low
+     - ``replay_retire_window`` runs it with an LR result and with miss
+       data of an older load X on the marked doubleword. The request comes
+       in the cycle in which X writes back on the late port, one cycle
+       after the compare, so a ROB that retires an operation from the
+       cycle after its writeback never means to retire the marked load in
+       the request cycle. The test fails on RVWMO with the case not
+       exercised and is a known issue. The flush from the named load, the
+       replay of the younger loads and their new values are checked and
+       pass. On RVTSO the same test names the load through the
+       invalidation squash and passes. No RTL change.
+     - ``dv test replay_retire_window``
+   * - S2-5
+     - The assertion ``a_named_not_retired`` had never been seen to fail,
+       so a checker that could not fire would have passed every test.
+     - Low
+     - The testbench setting ``retire_named`` of ``tb_cfg`` makes the
+       testbench ROB retire the named load in the request cycle. A test
+       that names one checker assertion as expected counts its failures
+       instead of failing, and fails at its end unless that assertion
+       fired. No other test names one. The test runs on RVTSO only,
+       because on RVWMO the case cannot be reached (S2-4).
+     - ``dv test replay_retire_broken``

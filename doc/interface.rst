@@ -267,14 +267,16 @@ ignore it. A load killed in L2 or L3 still shows the cancel that follows its
 wakeup.
 
 ``replay_valid_o`` with ``replay_rob_id_o`` asks the ROB to flush from that
-load, inclusive, because the load may have read a stale value. The ROB must
-issue that flush before it retires the load, unless an older flush has killed
-the load already. A load that a request names is not counted by
-``ld_retire_cnt_i`` in the cycle of the request. In that cycle the ROB retires
-only operations older than the load, and it flushes from the load as for any
-other request. The LSU shows at most one request a cycle, always the oldest
-load found in that cycle. The request is decided in the cycle in which it is
-shown, from the L1D load response and the flush of that cycle, so
+load, inclusive, because the load may have read a stale value. The ROB
+flushes from a load named by ``replay_valid_o`` before it retires the load
+and within *F* = 8 cycles of the request, unless an older flush kills the
+load first. For a request shown in cycle *C* the flush that kills the load is
+shown by cycle *C* + 8. A load that a request names is not counted by
+``ld_retire_cnt_i`` in the cycle of the request. In that cycle the ROB
+retires only operations older than the load, and it flushes from the load as
+for any other request. The LSU shows at most one request a cycle, always the
+oldest load found in that cycle. The request is decided in the cycle in which
+it is shown, from the L1D load response and the flush of that cycle, so
 ``replay_valid_o`` and ``replay_rob_id_o`` are not driven from flops. A
 request never names a load that the flush of the same cycle kills.
 
@@ -876,6 +878,8 @@ L1D offline after reset     until ``l1d_idle_i`` is seen high, counted in
 Done latency                *D* cycles after acceptance
 CSB insert slot 0 not ready any length, counted in *T*
 ROB retirement at the head  within *R* cycles of a finished load
+Replay request to flush     within *F* cycles of the request, unless an
+                            older flush kills the load first
 =========================== ===============================================
 
 ``bound_wmo`` and ``bound_tso`` prove the acceptance bound for every entry
@@ -925,8 +929,16 @@ A bound for every operation from dispatch to its retirement or flush is
 not proven. It would rest on environment bounds on the DTLB refill
 latency, the L1D miss-data and MSHR-free latencies, the write channel's
 ready and done latencies, the scheduler's issue of addresses and store
-data, and the ROB's retirement of completed operations and its flush after
-a replay request. The whole-LSU model that it needs was not built.
+data, and the ROB's retirement of completed operations. The flush after a
+replay request is bounded by *F* (Section 3.6). The whole-LSU model that it
+needs was not built.
+
+No proof uses *F*. The testbench's protocol checker asserts it
+(``a_replay_flush_bound``) in every ``make test`` run of the top-level and
+litmus testbenches. Two tests hold each violation flush until the named load
+has written back, so that their monitor sees the pass the load took its value
+from, and they waive that assertion with a printed reason:
+``squash_random`` and ``squash_cross_page``.
 
 9.6 Not proven
 --------------

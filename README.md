@@ -464,9 +464,20 @@ Each entry below is one known issue, with its reason.
 16. A replay request for a load that the ROB would retire in the same cycle
     is covered by a rule on the ROB (*Headway-LSU Interface Specification*,
     Section 3.6), which the testbench ROB keeps. The RVTSO case is run by
-    `s2_inval_window`. No test reaches the RVWMO case, in which a marked load
-    is named in the cycle it would retire, and no bound is given from a
-    replay request to its flush. Head advance, retirement and a flush in one
+    `s2_inval_window` and `replay_retire_window`, and `replay_retire_broken`
+    shows that the protocol checker reports a ROB that breaks the rule. The
+    RVWMO case is not reached. `replay_retire_window` names a marked load
+    after an LR result and after miss data of an older load, and in both the
+    request comes in the cycle in which the older load writes back. The
+    testbench ROB retires an operation from the cycle after its writeback,
+    so it never means to retire the marked load in the request cycle. The
+    test fails on RVWMO for that reason and is listed in
+    `dv/tests/known_issues.txt`. A ROB that retires an operation in the cycle
+    of its writeback is not excluded by the interface and is not modelled.
+    The flush that follows a request within *F* = 8 cycles is asserted in
+    every top-level and litmus test except `squash_random` and
+    `squash_cross_page`, which hold each flush until the load has written
+    back and waive the check. Head advance, retirement and a flush in one
     cycle, an entry freed in S2 and allocated again in S3, a split load half
     in S3 and an invalidation squash beside a store violation were worked
     through the rules only.
