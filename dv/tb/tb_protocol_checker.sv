@@ -369,7 +369,7 @@ module tb_protocol_checker
 
   a_replay_flush_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || bound_waived_q) !flush_overdue)
-  else tb_error($sformatf("testbench: ROB does not flush from rob %0d within %0d cycles of its replay request",
+  else tb_error($sformatf("testbench: no flush from rob %0d within %0d cycles of its replay request",
                           overdue_id, ReplayFlushMax));
 
   // verilog_format: on
@@ -492,9 +492,9 @@ module tb_protocol_checker
   a_named_not_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    replay_valid_o |-> !named_retires)
-  else tb_check_failed("a_named_not_retired",
-                       $sformatf("testbench: ROB retires rob %0d in the cycle of its replay request",
-                                 replay_rob_id_o));
+  else tb_check_failed("a_named_not_retired", $sformatf(
+                       "testbench: ROB retires rob %0d in the cycle of its replay request",
+                       replay_rob_id_o));
 
   a_no_busy_head_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -148,7 +148,7 @@ make target named in each row. The target tests are also pass criteria of
 | Target 3: loads with a false wait | at most 2% | 0.000% | 0.000% | `make test` (`target3_store_sets`) |
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
-| Tests (top level, unit and litmus) | all pass | 220 pass | 220 pass | `make test` |
+| Tests (top level, unit and litmus) | all pass | 220 of 221 pass, `replay_retire_window` fails (Known issues, item 16) | 222 pass | `dv/run_tests.sh`, the runner of `make test` |
 | RTL line points hit, both builds | at least 90% | 459 of 459 (100.0%) | 457 of 457 (100.0%) | `make coverage` |
 | RTL branch points hit, both builds | at least 90% | 526 of 529 (99.4%) | 524 of 528 (99.2%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 325 of 327 hit, 1 excluded | 326 of 328 hit | `make coverage` (Known issues, item 13) |
