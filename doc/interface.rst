@@ -531,14 +531,16 @@ ignore it. A load killed in L2 or L3 still shows the cancel that follows its
 wakeup.
 
 ``replay_valid_o`` with ``replay_rob_id_o`` asks the ROB to flush from that
-load, inclusive, because the load may have read a stale value. The ROB must
-issue that flush before it retires the load, unless an older flush has killed
-the load already. A load that a request names is not counted by
-``ld_retire_cnt_i`` in the cycle of the request. In that cycle the ROB retires
-only operations older than the load, and it flushes from the load as for any
-other request. The LSU shows at most one request a cycle, always the oldest
-load found in that cycle. The request is decided in the cycle in which it is
-shown, from the L1D load response and the flush of that cycle, so
+load, inclusive, because the load may have read a stale value. The ROB
+flushes from a load named by ``replay_valid_o`` before it retires the load
+and within *F* = 8 cycles of the request, unless an older flush kills the
+load first. For a request shown in cycle *C* the flush that kills the load is
+shown by cycle *C* + 8. A load that a request names is not counted by
+``ld_retire_cnt_i`` in the cycle of the request. In that cycle the ROB
+retires only operations older than the load, and it flushes from the load as
+for any other request. The LSU shows at most one request a cycle, always the
+oldest load found in that cycle. The request is decided in the cycle in which
+it is shown, from the L1D load response and the flush of that cycle, so
 ``replay_valid_o`` and ``replay_rob_id_o`` are not driven from flops. A
 request never names a load that the flush of the same cycle kills.
 
@@ -1397,6 +1399,13 @@ or flush next to the bound. With the default knobs the bound is 1,876,672
 cycles, far above the length of any test, so the check finds only an
 operation that never finishes. The testbench ROB's hang check (no
 retirement for 4,000 cycles) is the tighter check in practice.
+
+The protocol checker of the testbench asserts *F* (``a_replay_flush_bound``)
+in every ``make test`` run of the top-level and litmus testbenches. Two
+tests hold each violation flush until the named load has written back, so
+that their monitor sees the pass that the load took its value from, and
+they turn that assertion off with a printed reason: ``squash_random`` and
+``squash_cross_page``.
 
 9.6 Not proven
 --------------

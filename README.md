@@ -148,7 +148,7 @@ make target named in each row. The target tests are also pass criteria of
 | Target 3: loads with a false wait | at most 2% | 0.000% | 0.000% | `make test` (`target3_store_sets`) |
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
-| Tests (top level, unit and litmus) | all pass | 220 pass | 220 pass | `make test` |
+| Tests (top level, unit and litmus) | all pass | 220 of 221 pass, `replay_retire_window` fails (Known issues, item 16) | 222 pass | `dv/run_tests.sh`, the runner of `make test` |
 | RTL line points hit, both builds | at least 90% | 459 of 459 (100.0%) | 457 of 457 (100.0%) | `make coverage` |
 | RTL branch points hit, both builds | at least 90% | 526 of 529 (99.4%) | 524 of 528 (99.2%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 325 of 327 hit, 1 excluded | 326 of 328 hit | `make coverage` (Known issues, item 13) |
@@ -470,9 +470,20 @@ Each entry below is one known issue, with its reason.
 16. A replay request for a load that the ROB would retire in the same cycle
     is covered by a rule on the ROB (*Headway-LSU Interface Specification*,
     Section 3.6), which the testbench ROB keeps. The RVTSO case is run by
-    `s2_inval_window`. No test reaches the RVWMO case, in which a marked load
-    is named in the cycle it would retire, and no bound is given from a
-    replay request to its flush. Head advance, retirement and a flush in one
+    `s2_inval_window` and `replay_retire_window`, and `replay_retire_broken`
+    shows that the protocol checker reports a ROB that breaks the rule. The
+    RVWMO case is not reached. `replay_retire_window` names a marked load
+    after an LR result and after miss data of an older load, and in both the
+    request comes in the cycle in which the older load writes back. The
+    testbench ROB retires an operation from the cycle after its writeback,
+    so it never means to retire the marked load in the request cycle. The
+    test fails on RVWMO for that reason and is listed in
+    `dv/tests/known_issues.txt`. A ROB that retires an operation in the cycle
+    of its writeback is not excluded by the interface and is not modelled.
+    The flush that follows a request within *F* = 8 cycles is asserted in
+    every top-level and litmus test except `squash_random` and
+    `squash_cross_page`, which hold each flush until the load has written
+    back and waive the check. Head advance, retirement and a flush in one
     cycle, an entry freed in S2 and allocated again in S3, a split load half
     in S3 and an invalidation squash beside a store violation were worked
     through the rules only.
