@@ -5,9 +5,10 @@
 class tb_order_fix_tests extends tb_review_tests;
 
   typedef enum int {
-    FIRST_PAGE_AT_HEAD,  // crosses a page, the first page faults only at the head
-    SECOND_PAGE,         // crosses a page, the second page faults
-    SAME_PAGE_AT_HEAD    // crosses a doubleword, its one page faults only at the head
+    FIRST_PAGE_AT_HEAD,    // crosses a page, the first page faults only at the head
+    FIRST_ACCESS_AT_HEAD,  // the same with an access fault
+    SECOND_PAGE,           // crosses a page, the second page faults
+    SAME_PAGE_AT_HEAD      // crosses a doubleword, its one page faults only at the head
   } split_fault_e;
 
   localparam int unsigned FaultLimit = 3000;
@@ -28,6 +29,8 @@ class tb_order_fix_tests extends tb_review_tests;
     case (test)
       "order_split_load_first_page",
       "order_split_store_first_page",
+      "order_split_load_first_access",
+      "order_split_store_first_access",
       "order_split_load_second_page",
       "order_split_store_second_page",
       "order_split_load_same_page",
@@ -42,16 +45,18 @@ class tb_order_fix_tests extends tb_review_tests;
 
   virtual task automatic run_named(string test);
     case (test)
-      "order_split_load_first_page":   split_fault(0, FIRST_PAGE_AT_HEAD);
-      "order_split_store_first_page":  split_fault(1, FIRST_PAGE_AT_HEAD);
-      "order_split_load_second_page":  split_fault(0, SECOND_PAGE);
-      "order_split_store_second_page": split_fault(1, SECOND_PAGE);
-      "order_split_load_same_page":    split_fault(0, SAME_PAGE_AT_HEAD);
-      "order_split_store_same_page":   split_fault(1, SAME_PAGE_AT_HEAD);
-      "order_split_pages":             split_pages();
-      "order_resv_trap":               resv_trap();
-      "order_atomic_unsigned":         atomic_unsigned();
-      default:                         tb_error($sformatf("unknown test '%s'", test));
+      "order_split_load_first_page":     split_fault(0, FIRST_PAGE_AT_HEAD);
+      "order_split_store_first_page":    split_fault(1, FIRST_PAGE_AT_HEAD);
+      "order_split_load_first_access":   split_fault(0, FIRST_ACCESS_AT_HEAD);
+      "order_split_store_first_access":  split_fault(1, FIRST_ACCESS_AT_HEAD);
+      "order_split_load_second_page":    split_fault(0, SECOND_PAGE);
+      "order_split_store_second_page":   split_fault(1, SECOND_PAGE);
+      "order_split_load_same_page":      split_fault(0, SAME_PAGE_AT_HEAD);
+      "order_split_store_same_page":     split_fault(1, SAME_PAGE_AT_HEAD);
+      "order_split_pages":               split_pages();
+      "order_resv_trap":                 resv_trap();
+      "order_atomic_unsigned":           atomic_unsigned();
+      default:                           tb_error($sformatf("unknown test '%s'", test));
     endcase
   endtask
 
@@ -70,6 +75,12 @@ class tb_order_fix_tests extends tb_review_tests;
 
   function void set_page_access(vpn_t vpn, ppn_t ppn, bit allowed);
     env.pt.set_page(vpn, ppn, allowed, allowed);
+    env.dtlb.invalidate(vpn);
+  endfunction
+
+  // The page stays readable and writable, so the DTLB reports an access fault
+  function void set_page_blocked(vpn_t vpn, ppn_t ppn);
+    env.pt.set_page(vpn, ppn, 1, 1, 1);
     env.dtlb.invalidate(vpn);
   endfunction
 
@@ -159,7 +170,8 @@ class tb_order_fix_tests extends tb_review_tests;
           tb_error($sformatf("%s: first page never translated", what));
         end
         ticks(6);
-        set_page_access(first_vpn, FirstPpn, 0);
+        if (kind == FIRST_ACCESS_AT_HEAD) set_page_blocked(first_vpn, FirstPpn);
+        else set_page_access(first_vpn, FirstPpn, 0);
         cfg.retire_stall_pct = 0;
       end
 
