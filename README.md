@@ -436,13 +436,11 @@ Each entry below is one known issue, with its reason.
     points. Continuous assignments have no point, and there is no expression
     or toggle coverage.
     Exclusions name source lines, so an RTL edit that moves them fails
-    `make coverage` until the exclusion file is moved with it. Three cover
-    points are not hit on either build: `c_csb5_reuse_with_waiter` (item 5),
-    `c_split_load_probe_access` (an access fault on the first page of a
-    crossing load when it is looked up again at the ROB head, which no test
-    makes) and the RTL cover `c_arm_cancelled` of the ordering unit, which
-    the interface rules appear to leave unreachable because the head-busy
-    flag is already high in that state. Four branch points are not hit: an
+    `make coverage` until the exclusion file is moved with it. Two cover
+    points are not hit on either build: `c_csb5_reuse_with_waiter` (item 5)
+    and the RTL cover `c_arm_cancelled` of the ordering unit, which the
+    interface rules appear to leave unreachable because the head-busy flag
+    is already high in that state. Four branch points are not hit: an
     atomic response in the cycle its request is accepted, the ordering
     unit's writeback state held by the late port, a write of the reserved
     mode value 3 and, in RVTSO, a flush that kills all 48 SQ entries.
