@@ -97,6 +97,7 @@ class tb_l1d;
   int unsigned  misses;
   int unsigned  misses_near_flush;
   longint       last_flush_cycle;
+  int unsigned  far_misses        [   cycle_t];
   int unsigned  refusals;
   int unsigned  fills_sent;
   int unsigned  writes_done;
@@ -246,7 +247,12 @@ class tb_l1d;
       if (latency < 2) latency = 2;
       fills.push_back('{id: req[p].id, pa: pa, ready: tb_cycle + 1 + latency});
       owed[req[p].id] = 1'b1;
-      if (tb_cycle - last_flush_cycle <= 2) misses_near_flush++;
+      if (tb_cycle - last_flush_cycle <= 2) begin
+        misses_near_flush++;
+      end else begin
+        if (!far_misses.exists(tb_cycle)) far_misses[tb_cycle] = 0;
+        far_misses[tb_cycle]++;
+      end
       miss_allocs[req[p].id] = env.disp.lq_allocs[req[p].id];
       mshr_busy++;
       misses++;
@@ -276,7 +282,15 @@ class tb_l1d;
     // Write channel stalls and offline cycles, which extend the visibility bound
     if (!online || s.l1d_wr_valid && !wr_ready) stall_cycles++;
     stalls_by_cycle[tb_cycle] = stall_cycles;
-    if (d.flush_valid) last_flush_cycle = tb_cycle;
+
+    // A miss is decided here in L2 of its load, so a flush in the next two
+    // cycles kills the load in L3 or L4, and the LSU does not count the miss
+    if (d.flush_valid) begin
+      last_flush_cycle = tb_cycle;
+      foreach (far_misses[cycle]) misses_near_flush += far_misses[cycle];
+      far_misses.delete();
+    end
+    if (far_misses.exists(tb_cycle - 2)) far_misses.delete(tb_cycle - 2);
     check_online(s);
 
     // Fill transfer
