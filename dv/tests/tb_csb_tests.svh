@@ -27,6 +27,7 @@ class tb_csb_tests extends tb_review_tests;
       "csb_two_entries",
       "csb_select_merge",
       "csb_load_partial",
+      "csb_reuse_waiter",
       "csb_head_ops",
       "csb_full",
       "csb_reset_drain",
@@ -47,6 +48,7 @@ class tb_csb_tests extends tb_review_tests;
       "csb_two_entries":      csb_two_entries();
       "csb_select_merge":     csb_select_merge();
       "csb_load_partial":     csb_load_partial();
+      "csb_reuse_waiter":     csb_reuse_waiter();
       "csb_head_ops":         csb_head_ops();
       "csb_full":             csb_full();
       "csb_reset_drain":      csb_reset_drain();
@@ -410,6 +412,114 @@ class tb_csb_tests extends tb_review_tests;
                  "load waited %0d cycles on a coalescing entry, which was not sent early", waited));
       end
     end
+    finish_program();
+  endtask
+
+  // CSB-5: the only free entry is freed while a load that it partly covers
+  // reads the L1D, and a committed store waits for that entry, so the store
+  // takes it in its first free cycle. The load's L1 is placed at each cycle
+  // from three before the done response to two after it. A load whose L1 is
+  // in or before the done cycle sees the entry and waits, and a later one
+  // hits in the L1D.
+  task automatic csb_reuse_waiter();
+    localparam int unsigned DoneLatency = 40;
+    localparam int unsigned Fillers     = CSB_DEPTH - 1;
+    int          load   [$];
+    int          waiter [$];
+    vaddr_t      va     [$];
+    vaddr_t      next_va[$];
+    int          offset [$];
+    int unsigned reused;
+    directed_cfg();
+    cfg.hang_cycles = 4000;
+    build_env();
+    env.prog.map_region(env.pt, 100, 4);
+    for (int r = 0; r < 12; r++) begin
+      vaddr_t x;
+      x = env.prog.region_va(100, r * 64);
+      va.push_back(x);
+      offset.push_back((r % 6) - 3);
+      void'(add_store(x + 64'h4, 64'h0000_0000_5eed_0000 + 64'(r), 0, SIZE_W));
+      for (int unsigned k = 0; k < Fillers; k++) begin
+        void'(add_store(env.prog.region_va(101 + r % 2, (r * Fillers + k) % 64 * 64 + 8),
+                        64'hf111_0000 + 64'(r * 100 + k)));
+      end
+      next_va.push_back(env.prog.region_va(103, r * 64 + 16));
+      waiter.push_back(add_store(next_va[r], 64'h0000_0000_0a11_0000 + 64'(r)));
+      load.push_back(add_load(x, 1));
+    end
+    start();
+
+    reused = 0;
+    foreach (va[r]) begin
+      tb_review_watch w;
+      longint         done_cycle;
+      longint         load_l1;
+      longint         waited;
+      csb_idx_t       entry;
+      int             write;
+      string          what;
+      if (too_many_errors()) return;
+      what = $sformatf("round %0d, load L1 %0d cycles from the done", r, offset[r]);
+      w    = watch(load[r], 0);
+
+      // The partial store's entry is sent with a long done latency, and the
+      // write channel then stalls so that every other entry stays in use
+      cfg.wr_min       = DoneLatency;
+      cfg.wr_max       = DoneLatency;
+      env.disp.stop_at = waiter[r] - Fillers;
+      for (int i = 0; i < 400 && !write_held(va[r]) && !too_many_errors(); i++) tick();
+      if (!write_held(va[r])) begin
+        tb_error($sformatf("%s: the partial store was never sent", what));
+        return;
+      end
+      cfg.wr_stall_pct = 100;
+      cfg.wr_min       = 1;
+      cfg.wr_max       = 1;
+      write            = -1;
+      foreach (env.l1d.writes[i]) if (env.l1d.writes[i].line == env.line_of(va[r])) write = i;
+      done_cycle = env.l1d.writes[write].ready;
+      entry      = env.l1d.writes[write].id;
+      load_l1    = done_cycle + longint'(offset[r]);
+
+      // Fillers take the other entries, and the waiting store retires
+      env.disp.stop_at = load[r] + 1;
+      wait_dispatched(load[r], what);
+      for (int i = 0; i < 100 && env.rob.find_prog(waiter[r]) >= 0 && !too_many_errors(); i++) begin
+        tick();
+      end
+      if (env.rob.find_prog(waiter[r]) >= 0 || tb_cycle + 3 > load_l1) begin
+        tb_error($sformatf("%s: the CSB was not full before the done response", what));
+      end
+      void'(release_issue(load[r], load_l1 - 1));
+      tick_until(done_cycle + 12);
+      cfg.wr_stall_pct = 0;
+
+      // The waiting store gets the freed entry
+      for (int i = 0; i < 400 && !too_many_errors(); i++) begin
+        tb_sample_t s;
+        tick();
+        s = env.last_sample;
+        if (s.l1d_wr_valid && s.l1d_wr.line == env.line_of(next_va[r])) begin
+          if (s.l1d_wr.id == entry) reused++;
+          break;
+        end
+      end
+      finish_round(what, 2000);
+      if (!retired_ok(w, what)) continue;
+      waited = w.first_wb_cycle - w.first_issue;
+      if (w.first_issue != load_l1 - 1) begin
+        tb_error($sformatf("%s: the load issued in cycle %0d, not %0d", what, w.first_issue,
+                           load_l1 - 1));
+      end else if (offset[r] <= 0 && waited <= 4) begin
+        tb_error($sformatf("%s: the load did not wait for the entry", what));
+      end else if (offset[r] > 0 && waited > 4) begin
+        tb_error($sformatf("%s: the load waited %0d cycles after the entry was freed", what,
+                           waited));
+      end
+    end
+    tb_info($sformatf("%0d of %0d waiting stores took the freed entry", reused, va.size()));
+    if (reused != va.size()) tb_error("a waiting store did not take the freed entry");
     finish_program();
   endtask
 
