@@ -97,7 +97,7 @@ class tb_l1d;
   int unsigned  misses;
   int unsigned  misses_near_flush;
   longint       last_flush_cycle;
-  int unsigned  far_misses        [   cycle_t];
+  int unsigned  far_misses        [    cycle_t];
   int unsigned  refusals;
   int unsigned  fills_sent;
   int unsigned  writes_done;

@@ -509,13 +509,13 @@ class tb_csb_tests extends tb_review_tests;
       if (!retired_ok(w, what)) continue;
       waited = w.first_wb_cycle - w.first_issue;
       if (w.first_issue != load_l1 - 1) begin
-        tb_error($sformatf("%s: the load issued in cycle %0d, not %0d", what, w.first_issue,
-                           load_l1 - 1));
+        tb_error($sformatf(
+                 "%s: the load issued in cycle %0d, not %0d", what, w.first_issue, load_l1 - 1));
       end else if (offset[r] <= 0 && waited <= 4) begin
         tb_error($sformatf("%s: the load did not wait for the entry", what));
       end else if (offset[r] > 0 && waited > 4) begin
-        tb_error($sformatf("%s: the load waited %0d cycles after the entry was freed", what,
-                           waited));
+        tb_error($sformatf("%s: the load waited %0d cycles after its entry was freed",
+                           what, waited));
       end
     end
     tb_info($sformatf("%0d of %0d waiting stores took the freed entry", reused, va.size()));

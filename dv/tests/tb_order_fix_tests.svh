@@ -45,18 +45,18 @@ class tb_order_fix_tests extends tb_review_tests;
 
   virtual task automatic run_named(string test);
     case (test)
-      "order_split_load_first_page":     split_fault(0, FIRST_PAGE_AT_HEAD);
-      "order_split_store_first_page":    split_fault(1, FIRST_PAGE_AT_HEAD);
-      "order_split_load_first_access":   split_fault(0, FIRST_ACCESS_AT_HEAD);
-      "order_split_store_first_access":  split_fault(1, FIRST_ACCESS_AT_HEAD);
-      "order_split_load_second_page":    split_fault(0, SECOND_PAGE);
-      "order_split_store_second_page":   split_fault(1, SECOND_PAGE);
-      "order_split_load_same_page":      split_fault(0, SAME_PAGE_AT_HEAD);
-      "order_split_store_same_page":     split_fault(1, SAME_PAGE_AT_HEAD);
-      "order_split_pages":               split_pages();
-      "order_resv_trap":                 resv_trap();
-      "order_atomic_unsigned":           atomic_unsigned();
-      default:                           tb_error($sformatf("unknown test '%s'", test));
+      "order_split_load_first_page":    split_fault(0, FIRST_PAGE_AT_HEAD);
+      "order_split_store_first_page":   split_fault(1, FIRST_PAGE_AT_HEAD);
+      "order_split_load_first_access":  split_fault(0, FIRST_ACCESS_AT_HEAD);
+      "order_split_store_first_access": split_fault(1, FIRST_ACCESS_AT_HEAD);
+      "order_split_load_second_page":   split_fault(0, SECOND_PAGE);
+      "order_split_store_second_page":  split_fault(1, SECOND_PAGE);
+      "order_split_load_same_page":     split_fault(0, SAME_PAGE_AT_HEAD);
+      "order_split_store_same_page":    split_fault(1, SAME_PAGE_AT_HEAD);
+      "order_split_pages":              split_pages();
+      "order_resv_trap":                resv_trap();
+      "order_atomic_unsigned":          atomic_unsigned();
+      default:                          tb_error($sformatf("unknown test '%s'", test));
     endcase
   endtask
 
