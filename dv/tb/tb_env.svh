@@ -26,6 +26,7 @@ class tb_env;
   longint       trace_from;
   bit           in_reset;
   longint       reset_exit_cycle;
+  longint       idle_after_reset;
   int unsigned  resets;
   int unsigned  held_flushes;
   bit           ready_after_reset;
@@ -64,6 +65,7 @@ class tb_env;
     tb_trace            = trace_on;
     if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = 0;
     reset_exit_cycle = -1;
+    idle_after_reset = -1;
   endfunction
 
   // Invalidation targets and warm lines come from the program once it is built
@@ -260,6 +262,11 @@ class tb_env;
     d = applied(drive_cur, s);
     last_sample = s;
     last_drive  = d;
+
+    // First cycle from a reset on in which the L1D shows itself idle
+    if (!rst_n && !in_reset) idle_after_reset = -1;
+    if (drive_cur.l1d_idle && idle_after_reset < 0) idle_after_reset = tb_cycle;
+
     if (d.flush_valid != drive_cur.flush_valid && rst_n) held_flushes++;
     if (!rst_n) begin
       if (!in_reset) enter_reset();

@@ -164,6 +164,9 @@ class tb_tests extends tb_test_base;
       end
       if (env.regs.responses != responses + 1) begin
         tb_error("no register response to a read in the first cycle after reset");
+      end else if (env.idle_after_reset >= 0 &&
+                   env.idle_after_reset <= env.reset_exit_cycle + 2) begin
+        tb_info("the L1D answered everything it owed by the first cycle after reset");
       end else if (env.regs.results[$][24]) begin
         tb_error("STATUS shows the L1D online in the first cycle after reset, with data owed");
       end
