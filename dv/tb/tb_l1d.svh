@@ -274,6 +274,7 @@ class tb_l1d;
       online      = 1'b0;
       sc_doomed   = 1'b0;
       amo_waiting = 1'b0;
+      far_misses.delete();
       for (int p = 0; p < LD_PIPES; p++) req_valid[p] = 1'b0;
       return;
     end
