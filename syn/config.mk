@@ -7,6 +7,9 @@ LSU_SRC   ?= $(abspath $(SYN_DIR)/..)
 LSU_BUILD ?= RVWMO
 LSU_LIST  := $(LSU_SRC)/rtl/hw_lsu.f
 
+# Queue sizes as package defines, for example LQ_DEPTH=8; none at full size
+LSU_SIZES ?=
+
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
@@ -16,7 +19,7 @@ export DESIGN_NAME          = hw_lsu
 
 export VERILOG_FILES        = $(addprefix $(LSU_SRC)/,$(shell grep -v '^+' $(LSU_LIST)))
 export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(LSU_SRC)/%,$(shell grep '^+incdir+' $(LSU_LIST)))
-export VERILOG_DEFINES      = -D SYNTHESIS -D HW_ASAP7_MACROS
+export VERILOG_DEFINES      = -D SYNTHESIS -D HW_ASAP7_MACROS $(addprefix -D HW_LSU_,$(LSU_SIZES))
 export VERILOG_TOP_PARAMS   = MemModel hw_lsu_pkg::MM_$(LSU_BUILD)
 export SDC_FILE             = $(SYN_DIR)/hw_lsu.sdc
 
@@ -57,3 +60,14 @@ export ADDITIONAL_LEFS       = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS       = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
 export MACRO_PLACE_HALO      = 2 2
 export GDS_ALLOW_EMPTY       = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan, placement and routing
+# -----------------------------------------------------------------------------
+
+# The four SSIT macros take about a third of the core at the layout sizes
+export CORE_UTILIZATION      = 40
+export CORE_ASPECT_RATIO     = 1
+export CORE_MARGIN           = 2
+export PLACE_DENSITY         = 0.60
+export TNS_END_PERCENT       = 100
