@@ -65,9 +65,10 @@ export GDS_ALLOW_EMPTY       = fake.*
 # Floorplan, placement and routing
 # -----------------------------------------------------------------------------
 
-# The four SSIT macros take about a third of the core at the layout sizes
-export CORE_UTILIZATION      = 40
+# The four SSIT macros take about a fifth of the core at the layout sizes
+export CORE_UTILIZATION      = 50
 export CORE_ASPECT_RATIO     = 1
 export CORE_MARGIN           = 2
 export PLACE_DENSITY         = 0.60
 export TNS_END_PERCENT       = 100
+export IO_CONSTRAINTS        = $(SYN_DIR)/hw_lsu_io.tcl

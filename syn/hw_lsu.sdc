@@ -32,6 +32,22 @@ set in_min                 $neighbour_clk_to_q_min
 set out_min                [expr {-$neighbour_hold}]
 
 # -----------------------------------------------------------------------------
+# Port reference clock
+# -----------------------------------------------------------------------------
+
+# The neighbours' flops hang on the same clock tree as this block's, so port
+# delays are taken from the clock at a flop of this block (the DTLB request
+# flop of load pipe 0) rather than at the clock port. Otherwise the insertion
+# delay of the tree after CTS, about 700 ps at WC in layout, would be charged
+# to every output and credited to every input. Before CTS the clock is ideal
+# and the reference changes nothing.
+set io_reference [get_pins {g_ld_pipe\[0\].u_ld_pipe/l1_tlb_req_q$_DFF_PN0_/CLK}]
+if {[llength $io_reference] != 1} {
+  error "hw_lsu.sdc: port reference flop not found"
+}
+set io_clock [list -clock clk_i -reference_pin $io_reference]
+
+# -----------------------------------------------------------------------------
 # Port groups
 # -----------------------------------------------------------------------------
 
@@ -47,16 +63,16 @@ set dtlb_req_port [get_ports {dtlb_req_valid_o* dtlb_req_o*}]
 # -----------------------------------------------------------------------------
 
 # Every input first gets the neighbour budget, and the groups below override it
-set_input_delay -clock clk_i -max $neighbour_in_max $data_inputs
-set_input_delay -clock clk_i -min $in_min           $data_inputs
+set_input_delay {*}$io_clock -max $neighbour_in_max $data_inputs
+set_input_delay {*}$io_clock -min $in_min           $data_inputs
 
-set_input_delay -clock clk_i -max $issue_in_max     $issue_inputs
-set_input_delay -clock clk_i -max $l1d_rsp_in_max   $l1d_rsp_ports
+set_input_delay {*}$io_clock -max $issue_in_max     $issue_inputs
+set_input_delay {*}$io_clock -max $l1d_rsp_in_max   $l1d_rsp_ports
 
 # The DTLB answers combinationally to a request launched from an L1 or S1
 # flop, so its response arrives late in the same cycle. 60% leaves 1,000 ps
 # for the translation check and the address write of L1 and S1.
-set_input_delay -clock clk_i -max $dtlb_rsp_in_max  $dtlb_rsp_port
+set_input_delay {*}$io_clock -max $dtlb_rsp_in_max  $dtlb_rsp_port
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
@@ -64,13 +80,13 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 # Outputs
 # -----------------------------------------------------------------------------
 
-set_output_delay -clock clk_i -max $neighbour_out_max [all_outputs]
-set_output_delay -clock clk_i -min $out_min           [all_outputs]
+set_output_delay {*}$io_clock -max $neighbour_out_max [all_outputs]
+set_output_delay {*}$io_clock -min $out_min           [all_outputs]
 
 # The DTLB lookup sits between this port and the response of the same cycle.
 # The request must leave its flop within 500 ps so that the DTLB has 1,000 ps
 # before the response budget above.
-set_output_delay -clock clk_i -max $dtlb_req_out_max $dtlb_req_port
+set_output_delay {*}$io_clock -max $dtlb_req_out_max $dtlb_req_port
 
 set_load 4.0 [all_outputs]
 
