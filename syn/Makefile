@@ -16,6 +16,10 @@ WORK          := $(BUILD_DIR)/$(if $(filter synth,$(RUN)),,$(RUN)_)$(BUILD)
 SRC           := $(WORK)/src
 RESULTS       := $(WORK)/results/asap7/hw_lsu/base
 REPORTS       := $(WORK)/reports/asap7/hw_lsu/base
+LOGS          := $(WORK)/logs/asap7/hw_lsu/base
+
+# The report script writes its log here, for example beside a layout it only reads
+REPORT_DIR    ?= $(REPORTS)
 
 ORFS          := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
                  WORK_HOME=$(WORK) LSU_SRC=$(SRC) LSU_BUILD=$(BUILD) NUM_CORES=$(JOBS) \
@@ -25,7 +29,8 @@ SHELL         := bash
 .SHELLFLAGS   := -eo pipefail -c
 export TMPDIR := /tmp
 
-.PHONY: synth snapshot timing pnr pnr-flow pnr-report clean
+.PHONY: synth snapshot timing pnr pnr-flow pnr-report place place-flow place-report \
+        report clean
 
 synth: snapshot
 	$(ORFS) synth
@@ -38,10 +43,11 @@ snapshot:
 	cp -r $(ROOT)/rtl $(SRC)/
 	date -u '+%Y-%m-%d %H:%M:%S UTC' > $(SRC)/copied_at
 
+LIB_FILES     = WC_LIB_FILES="$$($(ORFS) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+                BC_LIB_FILES="$$($(ORFS) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')"
+
 timing:
-	NETLIST=$(RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/hw_lsu.sdc \
-	WC_LIB_FILES="$$($(ORFS) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
-	BC_LIB_FILES="$$($(ORFS) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')" \
+	NETLIST=$(RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/hw_lsu.sdc $(LIB_FILES) \
 	sta -no_init -exit timing.tcl 2>&1 | tee $(REPORTS)/timing.log
 
 # Layout through routing, then the report script, which fails on a violation
@@ -53,7 +59,26 @@ pnr-flow: snapshot
 	$(MAKE) --no-print-directory RUN=pnr LSU_SIZES="$(PNR_SIZES)" pnr-report
 
 pnr-report:
-	echo TODO
+	$(MAKE) --no-print-directory RUN=pnr REPORT_MODE=layout report
+
+# Full-size floorplan and placement, with no clock tree and no routing
+place:
+	$(MAKE) --no-print-directory RUN=place LSU_SIZES= place-flow
+
+place-flow: snapshot
+	$(ORFS) place
+	$(MAKE) --no-print-directory RUN=place place-report
+
+place-report:
+	$(MAKE) --no-print-directory RUN=place REPORT_MODE=place report
+
+# Reads the results, reports and logs of a finished run and fails on a violation
+report:
+	mkdir -p $(REPORT_DIR)
+	REPORT_MODE=$(REPORT_MODE) RESULTS_DIR=$(RESULTS) REPORTS_DIR=$(REPORTS) LOG_DIR=$(LOGS) \
+	SDC_FILE=$(CURDIR)/hw_lsu.sdc PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 $(LIB_FILES) \
+	openroad -no_init -no_splash -threads $(JOBS) -exit pnr_report.tcl 2>&1 \
+	  | tee $(REPORT_DIR)/$(REPORT_MODE)_report.log
 
 clean:
 	rm -rf $(WORK)
