@@ -38,9 +38,14 @@ module tb_top
   // The ROB holds back a load named by the replay request of this cycle
   assign rob_drive = tb_hold_named(drive, retire_plan, sample.replay_valid, sample.replay_rob_id);
 
+  // The gate-level netlist has its memory model fixed by synthesis
+`ifdef HW_LSU_GLS
+  hw_lsu u_dut (
+`else
   hw_lsu #(
       .MemModel(MemModel)
   ) u_dut (
+`endif
       .clk_i              (clk_i),
       .rst_ni             (u_sys.rst_ni),
       .disp_valid_i       (drive.disp_valid),
