@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 
 
 .PHONY: all lint test build build-models build-plain coverage coverage-report elab formal mutants model \
-        synth clean
+        synth pnr place gls clean
 
 all: lint test elab
 
@@ -92,6 +92,29 @@ synth:
 	@set -e; for b in $(BUILDS); do \
 	  $(MAKE) -C syn synth BUILD=$$b; \
 	done
+
+# -----------------------------------------------------------------------------
+# Layout, full-size placement and gate-level runs, outside CI
+# -----------------------------------------------------------------------------
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=RVWMO
+
+place:
+	$(MAKE) -C syn place BUILD=RVWMO
+
+# Every valid, ready, request, replay and busy output of the top level
+GLS_CONTROLS := disp_ready_o ld_issue_ready_o st_issue_ready_o ld_wake_valid_o ld_wb_valid_o \
+                ld_cancel_valid_o late_wb_valid_o st_cmpl_valid_o head_cmpl_valid_o \
+                replay_valid_o head_busy_o dtlb_req_valid_o l1d_ld_req_valid_o \
+                l1d_ld_tag_valid_o l1d_fill_ready_o l1d_wr_valid_o l1d_pf_valid_o \
+                l1d_amo_valid_o reg_rsp_valid_o
+GLS_NETLIST  ?= $(abspath $(BUILD_DIR))/syn/pnr_RVWMO/results/asap7/hw_lsu/base/1_2_yosys.v
+
+# The RTL runs the test at the layout sizes before the netlist does
+gls:
+	$(MAKE) -C dv/gls reset rtl-test gate-test BUILD=RVWMO BUILD_DIR=$(abspath $(BUILD_DIR))/gls \
+	  NETLIST=$(GLS_NETLIST) CONTROLS="$(GLS_CONTROLS)"
 
 # -----------------------------------------------------------------------------
 # Murphi models, run outside CI (Debian package rumur)
