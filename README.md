@@ -113,6 +113,9 @@ missing, and it prints the elapsed time of each target at the end.
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/ci_units.txt`, each built in its own copy of the RTL and run on its catching test |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
+| `make pnr` | ORFS synthesis, floorplan, placement, clock tree, routing and finish of the RVWMO build at the layout sizes, then the layout report (outside CI) |
+| `make place` | ORFS synthesis, floorplan and placement of the full-size RVWMO build, then the report in placement mode (outside CI) |
+| `make gls` | the layout netlist from reset with unknown flops under Icarus, and one top-level test on the RTL and on the netlist at the layout sizes under Verilator (outside CI) |
 | `make -C dv/tests/cases check` | rebuilds the test programs, reruns them on Spike and compares the traces with the committed ones (outside CI) |
 
 Every test model counts Verilator line, branch and cover point coverage, so
@@ -365,6 +368,83 @@ machine. No flow setting was changed. The commit before it (871de95), which
 lacked the split-access changes, gave +31.8 ps (RVWMO) and +72.1 ps (RVTSO)
 in the same run conditions.
 
+### Place and route
+
+Layout runs at reduced queue sizes. At full size the design has about
+530,000 cells (Synthesis), and the reduced sizes keep the run within the
+memory of the 23 GB build machine. The layout sizes are given in the table below. The
+SSIT keeps its 2,048 entries in the four fakeram7_2048x39 macros, so the
+macros take about a third of the core. Every other size is as in the
+product.
+
+| Package define | Product | Layout |
+|---|---|---|
+| `HW_LSU_LQ_DEPTH` | 64 | 8 |
+| `HW_LSU_SQ_DEPTH` | 48 | 9 |
+| `HW_LSU_CSB_DEPTH` | 16 | 4 |
+| `HW_LSU_LFST_DEPTH` | 64 | 8 |
+
+`make pnr` runs the stock ORFS flow through `finish` in `build/syn/pnr_RVWMO`
+with the configuration and SDC of synthesis, and then
+`make -C syn pnr-report`, which can also run alone on a finished layout. The
+report script (`syn/pnr_report.tcl`) reads the flow's results, reports and
+logs in OpenROAD and prints the cells, flops, macros, die and core area,
+utilization, routed wire length, router violations, the time and peak memory
+of each flow step, and the worst setup and hold slack with its endpoint and
+the total negative slack at the WC and BC corners at 2,500 ps. The routed
+parasitics (`6_final.spef`) are read for each corner, and the fakeram model
+is timed as is at both corners because it has one. Recovery and removal
+checks are enabled, and the checks from `rst_ni` through the buffered reset
+tree are reported apart. The script fails on a missing file or section, a
+line it cannot parse, an unrouted net, any violation of the detailed router
+or in its DRC report, negative setup, hold, recovery or removal slack at
+either corner, no recovery or removal check found on `rst_ni`, and a port
+without both a minimum and a maximum delay in `syn/hw_lsu.sdc`. The port
+check records the delays that the SDC sets while it is read, and OpenSTA's
+own check of ports without delays and unconstrained endpoints must also be
+clean.
+
+`make place` runs synthesis, floorplan and placement (global placement, the
+resizer's repair of the design and detailed placement) of the full-size
+build in `build/syn/place_RVWMO`, with no clock tree and no routing. It takes
+synthesis again, about 80 minutes at full size (Synthesis), and needs the
+machine alone. Its report (`make -C syn place-report`) times the WC setup and
+BC hold with placement parasitics and an ideal clock, lists the worst path of
+each unit's path group as `syn/timing.tcl` does, and fails only on a missing
+or unparsed file, a missing port delay or a missing reset check.
+
+`make gls` takes the synthesized netlist of the layout run
+(`1_2_yosys.v`, or `GLS_NETLIST`) and fails when it or a cell model is
+missing. It simulates the netlist with the platform's RVT cell models and
+`empty.v`, and with a model of the SSIT macro (`dv/gls/fakeram7_2048x39.v`)
+that gives read data only in the cycle after a read and unknown data
+otherwise. The Icarus run starts with every flop unknown, holds `rst_ni` low
+for four cycles with the clock running and idle inputs, and checks that
+every valid, ready, request, replay and busy output of the top level is 0
+or 1 in each of the 32 cycles after the release. The Verilator run builds
+the top-level testbench at the layout sizes and runs `smoke` (seed 11),
+first on the RTL and then on the netlist. Verilator takes the platform's
+sequential cells with their UDP tables as they are, and only warnings that
+the cell models and netlist raise are waived in `dv/gls/Makefile`. The
+define `HW_LSU_GLS` drops the memory model parameter of the DUT, which the
+netlist fixes, and the cover points of `dv/tb/tb_cover.sv`, which read
+internal names, are left out as in every build without coverage.
+
+The layout figures are given in the table below.
+
+| Figure | RVWMO, layout sizes | Measured by |
+|---|---|---|
+| Cells, flops and macros | not run | `make pnr` |
+| Die and core area, utilization | not run | `make pnr` |
+| Worst setup slack, WC and BC, routed | not run | `make pnr` |
+| Worst hold slack, WC and BC, routed | not run | `make pnr` |
+| Reset recovery and removal slack | not run | `make pnr` |
+| Routed wire length, router violations | not run | `make pnr` |
+| Time and peak memory of each flow step | not run | `make pnr` |
+| Worst WC setup and BC hold slack, full size, placed | not run | `make place` |
+| Control outputs known after reset | not run | `make gls` |
+| `smoke` on the netlist | not run | `make gls` |
+
 ## Known issues
 
 Each entry below is one known issue, with its reason.
@@ -382,9 +462,10 @@ Each entry below is one known issue, with its reason.
    60% input budget, into the drop flag of each LQ entry, with 46.1 ps of
    slack in RVWMO.
 3. The design has about 495,000 to 530,000 cells against the plan's 200,000
-   (Synthesis). Layout has not been run and `make pnr` does not exist yet.
+   (Synthesis), so layout runs at reduced queue sizes (Place and route). The
+   full size is taken only through placement, by `make place`.
 4. Reset recovery and removal are timed only after the flow buffers the reset
-   net, and no layout has been run.
+   net, by the layout report of `make pnr`.
 5. Some CSB hold-back rules cannot be isolated at the ports: the drain
    request of a head operation and the rule for fewer than two free entries.
    Their cover points count the condition while an entry is held, not as the
