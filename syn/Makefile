@@ -43,11 +43,11 @@ snapshot:
 	cp -r $(ROOT)/rtl $(SRC)/
 	date -u '+%Y-%m-%d %H:%M:%S UTC' > $(SRC)/copied_at
 
-LIB_FILES     = WC_LIB_FILES="$$($(ORFS) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+CORNER_LIBS   = WC_LIB_FILES="$$($(ORFS) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
                 BC_LIB_FILES="$$($(ORFS) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')"
 
 timing:
-	NETLIST=$(RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/hw_lsu.sdc $(LIB_FILES) \
+	NETLIST=$(RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/hw_lsu.sdc $(CORNER_LIBS) \
 	sta -no_init -exit timing.tcl 2>&1 | tee $(REPORTS)/timing.log
 
 # Layout through routing, then the report script, which fails on a violation
@@ -76,7 +76,7 @@ place-report:
 report:
 	mkdir -p $(REPORT_DIR)
 	REPORT_MODE=$(REPORT_MODE) RESULTS_DIR=$(RESULTS) REPORTS_DIR=$(REPORTS) LOG_DIR=$(LOGS) \
-	SDC_FILE=$(CURDIR)/hw_lsu.sdc PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 $(LIB_FILES) \
+	SDC_FILE=$(CURDIR)/hw_lsu.sdc PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 $(CORNER_LIBS) \
 	openroad -no_init -no_splash -threads $(JOBS) -exit pnr_report.tcl 2>&1 \
 	  | tee $(REPORT_DIR)/$(REPORT_MODE)_report.log
 

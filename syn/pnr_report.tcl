@@ -198,6 +198,10 @@ if {$mode eq "layout"} {
 
 define_corners {*}$corners
 foreach corner $corners {
+  if {[llength $::env(${corner}_LIB_FILES)] == 0} {
+    fail "no liberty files for $corner"
+    finish
+  }
   foreach lib $::env(${corner}_LIB_FILES) {
     read_liberty -corner $corner $lib
   }
