@@ -300,12 +300,19 @@ if {$flops <= 0 || $cells <= 0} {
   fail "no cells or flops found in [file tail $odb]"
 }
 
+# OpenROAD's own test, as the flow runs it after detailed routing
 if {$mode eq "layout"} {
-  if {![design_is_routed -verbose]} {
-    fail "unrouted nets in [file tail $odb]"
-  } else {
-    puts [format "%-36s %s" "unrouted nets" none]
+  set unrouted {}
+  if {![design_is_routed]} {
+    foreach net [$block getNets] {
+      set terms [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+      if {![$net isSpecial] && $terms > 1 && [$net getWire] eq "NULL"} {
+        lappend unrouted [$net getName]
+      }
+    }
+    fail "[llength $unrouted] unrouted nets in [file tail $odb], first [lrange $unrouted 0 4]"
   }
+  puts [format "%-36s %d" "unrouted nets" [llength $unrouted]]
 }
 
 # -----------------------------------------------------------------------------
@@ -313,6 +320,7 @@ if {$mode eq "layout"} {
 # -----------------------------------------------------------------------------
 
 section "Constraints"
+set earlier_failures [llength $failures]
 set ports [concat [all_inputs -no_clocks] [all_outputs]]
 set missing [dict create min {} max {}]
 foreach port $ports {
@@ -339,8 +347,8 @@ foreach error [sta::check_timing_cmd 1 1 0 0 1 0 0] {
 }
 
 # Slack means little while a port lacks a delay, so the report ends here
-if {[llength $failures] > 0} {
-  puts "timing not reported because of the failures above"
+if {[llength $failures] > $earlier_failures} {
+  puts "timing not reported because of the constraint failures above"
   finish
 }
 

@@ -98,9 +98,13 @@ $(RTL_MODEL):
 	$(call model,$(@D),-Wno-UNOPTFLAT $(wildcard $(ROOT)/rtl/*.vlt) -f rtl/hw_lsu.f $(TB_FILES))
 
 # The package gives the testbench its types and sizes, and the netlist the DUT
+# Verilator takes its own flop models, and the platform's for every other cell
+GATE_CELLS := $(filter-out $(wildcard $(CELL_DIR)/asap7sc7p5t_SEQ_RVT_*.v),$(CELL_FILES)) \
+              $(addprefix $(CURDIR)/,asap7_seq_cells.v fakeram7_2048x39.v)
+
 $(GATE_MODEL): inputs
 	$(call model,$(@D),+define+HW_LSU_GLS $(GATE_WAIVE) rtl/hw_lsu_pkg.sv $(TB_FILES) \
-	  $(NETLIST) $(addprefix $(CURDIR)/,fakeram7_2048x39.v) $(CELL_FILES))
+	  $(NETLIST) $(GATE_CELLS))
 
 # $(call run,MODEL,NAME)
 define run
