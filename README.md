@@ -423,10 +423,15 @@ for four cycles with the clock running and idle inputs, and checks that
 every valid, ready, request, replay and busy output of the top level is 0
 or 1 in each of the 32 cycles after the release. The Verilator run builds
 the top-level testbench at the layout sizes and runs `smoke` (seed 11),
-first on the RTL and then on the netlist. Verilator takes the platform's
-sequential cells with their UDP tables as they are, and only warnings that
-the cell models and netlist raise are waived in `dv/gls/Makefile`. The
-define `HW_LSU_GLS` drops the memory model parameter of the DUT, which the
+first on the RTL and then on the netlist. Verilator parses the platform's
+flop models with their UDP tables, but the testbench's assertions then saw
+their outputs from before or after the clock edge depending on the
+optimization level, and the netlist failed `smoke`. The Verilator run
+therefore takes minimal models of the two flops that the netlist uses
+(`dv/gls/asap7_seq_cells.v`, nonblocking updates as in RTL) and the
+platform's models of every other cell, while the Icarus run keeps the
+platform's flops. Only warnings that the cell models and the netlist raise
+are waived in `dv/gls/Makefile`. The define `HW_LSU_GLS` drops the memory model parameter of the DUT, which the
 netlist fixes, and the cover points of `dv/tb/tb_cover.sv`, which read
 internal names, are left out as in every build without coverage.
 
