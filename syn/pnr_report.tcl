@@ -393,6 +393,8 @@ if {$mode eq "place"} {
 # Timing
 # -----------------------------------------------------------------------------
 
+# A later search frees the path ends of this one, so their properties must
+# be read before the next timing query
 proc worst_path {corner delay args} {
   set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
     -endpoint_path_count 1 -sort_by_slack {*}$args]
@@ -408,9 +410,9 @@ foreach {corner delay label} {WC max setup BC min hold WC min hold BC max setup}
     continue
   }
   set slack [get_property $path slack]
+  set endpoint [get_full_name [get_property $path endpoint]]
   set tns [total_negative_slack -scene $corner -$delay]
-  puts [format "%-12s %12s %14s  %s" "$corner $label" [ps $slack] [ps $tns] \
-    [get_full_name [get_property $path endpoint]]]
+  puts [format "%-12s %12s %14s  %s" "$corner $label" [ps $slack] [ps $tns] $endpoint]
   if {$mode eq "layout" && $slack < 0} {
     fail "$corner $label slack [ps $slack]"
   }

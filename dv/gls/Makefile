@@ -43,9 +43,8 @@ CXX_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
              $(if $(CLANG),CXX=$(CLANG) CFG_CXXFLAGS_COROUTINES=-std=c++20)
 TIMEOUT   ?= 3600
 
-# Warnings that the cell models and the netlist always raise
-GATE_WAIVE := -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -Wno-PINMISSING -Wno-PINCONNECTEMPTY \
-              -Wno-IMPLICIT -Wno-MULTIDRIVEN -Wno-UNOPTFLAT -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
+# The cell models carry specify blocks and their own timescale
+GATE_WAIVE := -Wno-SPECIFYIGN -Wno-TIMESCALEMOD
 
 RTL_MODEL  := $(BUILD_DIR)/rtl_$(BUILD)/Vtb
 GATE_MODEL := $(BUILD_DIR)/gate_$(BUILD)/Vtb
