@@ -11,8 +11,10 @@ set corners {WC BC}
 
 set failures {}
 
-# Timing groups on output pins of some ASAP7 cells, suppressed by the flow too
-suppress_msg 1212
+# Timing groups on output pins of some ASAP7 cells, suppressed by the flow
+# too, arcs that the FF and SS libraries model differently, and the fakeram
+# library, which is read once for each corner
+suppress_msg 1111 1140 1212
 
 # -----------------------------------------------------------------------------
 # Helpers
@@ -140,7 +142,7 @@ puts [format "%-28s %12.0f %14d" "total, and largest peak" $total_seconds $peak_
 
 # The flow's own figures of its last stage, as a cross-check of the ones below
 section "Flow report [file tail $flow_rpt]"
-set number {(-?[0-9.]+(?:e[-+]?[0-9]+)?|INF|-INF)}
+set number {(?:-?[0-9.]+(?:e[-+]?[0-9]+)?|INF|-INF)}
 foreach {label pattern} [list "tns max" "^tns max $number$" \
                               "worst slack max" "^worst slack max $number$" \
                               "wns max" "^wns max $number$"] {

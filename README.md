@@ -386,7 +386,8 @@ product.
 
 `make pnr` runs the stock ORFS flow through `finish` in `build/syn/pnr_RVWMO`
 with the configuration and SDC of synthesis, and then
-`make -C syn pnr-report`, which can also run alone on a finished layout. The
+`make -C syn pnr-report`, which can also run alone on a finished layout and
+writes `layout_report.log` beside the flow's reports (or into `REPORT_DIR`). The
 report script (`syn/pnr_report.tcl`) reads the flow's results, reports and
 logs in OpenROAD and prints the cells, flops, macros, die and core area,
 utilization, routed wire length, router violations, the time and peak memory
