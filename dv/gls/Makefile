@@ -93,15 +93,20 @@ define model
 	  || { tail -40 $(1)/build.log; exit 1; }
 endef
 
-$(RTL_MODEL):
-	$(call model,$(@D),-Wno-UNOPTFLAT $(wildcard $(ROOT)/rtl/*.vlt) -f rtl/hw_lsu.f $(TB_FILES))
+# The sizes live in the syn Makefile, so a change there builds both models again
+TB_DEPS   := $(addprefix $(ROOT)/,$(TB_FILES)) $(wildcard $(ROOT)/dv/tb/*.svh $(ROOT)/dv/tests/*.svh) \
+             $(ROOT)/rtl/hw_lsu_pkg.sv $(ROOT)/syn/Makefile Makefile
+RTL_DEPS  := $(ROOT)/rtl/hw_lsu.f $(addprefix $(ROOT)/,$(shell grep -v '^+' $(ROOT)/rtl/hw_lsu.f))
 
-# The package gives the testbench its types and sizes, and the netlist the DUT
 # Verilator takes its own flop models, and the platform's for every other cell
 GATE_CELLS := $(filter-out $(wildcard $(CELL_DIR)/asap7sc7p5t_SEQ_RVT_*.v),$(CELL_FILES)) \
               $(addprefix $(CURDIR)/,asap7_seq_cells.v fakeram7_2048x39.v)
 
-$(GATE_MODEL): inputs
+$(RTL_MODEL): $(TB_DEPS) $(RTL_DEPS)
+	$(call model,$(@D),-Wno-UNOPTFLAT $(wildcard $(ROOT)/rtl/*.vlt) -f rtl/hw_lsu.f $(TB_FILES))
+
+# The package gives the testbench its types and sizes, and the netlist the DUT
+$(GATE_MODEL): $(TB_DEPS) $(GATE_CELLS) $(NETLIST) | inputs
 	$(call model,$(@D),+define+HW_LSU_GLS $(GATE_WAIVE) rtl/hw_lsu_pkg.sv $(TB_FILES) \
 	  $(NETLIST) $(GATE_CELLS))
 
@@ -115,7 +120,7 @@ endef
 rtl-test: $(RTL_MODEL)
 	$(call run,$(RTL_MODEL),rtl_$(BUILD)_$(TEST))
 
-gate-test: $(GATE_MODEL)
+gate-test: inputs $(GATE_MODEL)
 	$(call run,$(GATE_MODEL),gate_$(BUILD)_$(TEST))
 
 clean:
