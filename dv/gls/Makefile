@@ -91,6 +91,7 @@ define model
 	  || { tail -40 $(1)/build.log; exit 1; }
 	$(MAKE) -s -C $(1) -j $(JOBS) -f Vtb_top.mk $(CXX_FLAGS) >> $(1)/build.log 2>&1 \
 	  || { tail -40 $(1)/build.log; exit 1; }
+	touch $(1)/Vtb
 endef
 
 # The sizes live in the syn Makefile, so a change there builds both models again
