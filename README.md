@@ -416,7 +416,9 @@ or unparsed file, a missing port delay or a missing reset check.
 
 `make gls` takes the synthesized netlist of the layout run
 (`1_2_yosys.v`, or `GLS_NETLIST`) and fails when it or a cell model is
-missing. It simulates the netlist with the platform's RVT cell models and
+missing. This netlist has none of the buffers and resized cells of
+placement and clock tree synthesis. The routed netlist (`6_final.v`) can be
+given as `GLS_NETLIST` but has not been simulated. It simulates the netlist with the platform's RVT cell models and
 `empty.v`, and with a model of the SSIT macro (`dv/gls/fakeram7_2048x39.v`)
 that gives read data only in the cycle after a read and unknown data
 otherwise. The Icarus run starts with every flop unknown, holds `rst_ni` low
