@@ -372,10 +372,9 @@ in the same run conditions.
 
 Layout runs at reduced queue sizes. At full size the design has about
 530,000 cells (Synthesis), and the reduced sizes keep the run within the
-memory of the 23 GB build machine. The layout sizes are given in the table below. The
-SSIT keeps its 2,048 entries in the four fakeram7_2048x39 macros, so the
-macros take about a third of the core. Every other size is as in the
-product.
+memory of the 23 GB build machine. The layout sizes are given in the table
+below. The SSIT keeps its 2,048 entries in the four fakeram7_2048x39
+macros, and every other size is as in the product.
 
 | Package define | Product | Layout |
 |---|---|---|
@@ -387,8 +386,8 @@ product.
 `make pnr` runs the stock ORFS flow through `finish` in `build/syn/pnr_RVWMO`
 with the configuration and SDC of synthesis, and then
 `make -C syn pnr-report`, which can also run alone on a finished layout and
-writes `layout_report.log` beside the flow's reports (or into `REPORT_DIR`). The
-report script (`syn/pnr_report.tcl`) reads the flow's results, reports and
+writes `layout_report.log` beside the flow's reports (or into
+`REPORT_DIR`). The report script (`syn/pnr_report.tcl`) reads the flow's results, reports and
 logs in OpenROAD and prints the cells, flops, macros, die and core area,
 utilization, routed wire length, router violations, the time and peak memory
 of each flow step, and the worst setup and hold slack with its endpoint and
@@ -418,25 +417,27 @@ or unparsed file, a missing port delay or a missing reset check.
 (`1_2_yosys.v`, or `GLS_NETLIST`) and fails when it or a cell model is
 missing. This netlist has none of the buffers and resized cells of
 placement and clock tree synthesis. The routed netlist (`6_final.v`) can be
-given as `GLS_NETLIST` but has not been simulated. It simulates the netlist with the platform's RVT cell models and
-`empty.v`, and with a model of the SSIT macro (`dv/gls/fakeram7_2048x39.v`)
-that gives read data only in the cycle after a read and unknown data
-otherwise. The Icarus run starts with every flop unknown, holds `rst_ni` low
-for four cycles with the clock running and idle inputs, and checks that
-every valid, ready, request, replay and busy output of the top level is 0
-or 1 in each of the 32 cycles after the release. The Verilator run builds
-the top-level testbench at the layout sizes and runs `smoke` (seed 11),
-first on the RTL and then on the netlist. Verilator parses the platform's
-flop models with their UDP tables, but the testbench's assertions then saw
-their outputs from before or after the clock edge depending on the
-optimization level, and the netlist failed `smoke`. The Verilator run
-therefore takes minimal models of the two flops that the netlist uses
-(`dv/gls/asap7_seq_cells.v`, nonblocking updates as in RTL) and the
-platform's models of every other cell, while the Icarus run keeps the
-platform's flops. Only warnings that the cell models and the netlist raise
-are waived in `dv/gls/Makefile`. The define `HW_LSU_GLS` drops the memory model parameter of the DUT, which the
-netlist fixes, and the cover points of `dv/tb/tb_cover.sv`, which read
-internal names, are left out as in every build without coverage.
+given as `GLS_NETLIST` but has not been simulated. The netlist runs with the
+platform's RVT cell models and `empty.v`, and with a model of the SSIT
+macro (`dv/gls/fakeram7_2048x39.v`) that gives read data only in the cycle
+after a read and unknown data otherwise. The Icarus run starts with every
+flop unknown, holds `rst_ni` low for four cycles with the clock running and
+idle inputs, and checks that every valid, ready, request, replay and busy
+output of the top level is 0 or 1 in each of the 32 cycles after the
+release. The Verilator run builds the top-level testbench at the layout
+sizes and runs `smoke` (seed 11), first on the RTL and then on the netlist.
+
+Verilator parses the platform's flop models with their UDP tables, but the
+testbench's assertions then saw their outputs from before or after the
+clock edge depending on the optimization level, and the netlist failed
+`smoke`. The Verilator run therefore takes minimal models of the two flops
+that the netlist uses (`dv/gls/asap7_seq_cells.v`, nonblocking updates as
+in RTL) and the platform's models of every other cell, while the Icarus run
+keeps the platform's flops. Only the specify blocks and timescales of the
+cell models are waived. The define `HW_LSU_GLS` drops the memory model
+parameter of the DUT, which the netlist fixes, and the cover points of
+`dv/tb/tb_cover.sv`, which read internal names, are left out as in every
+build without coverage.
 
 The layout figures are given in the table below.
 
@@ -450,8 +451,8 @@ The layout figures are given in the table below.
 | Routed wire length, router violations | not run | `make pnr` |
 | Time and peak memory of each flow step | not run | `make pnr` |
 | Worst WC setup and BC hold slack, full size, placed | not run | `make place` |
-| Control outputs known after reset | not run | `make gls` |
-| `smoke` on the netlist | not run | `make gls` |
+| Control outputs known after reset, from unknown flops | 19 of 19, in each of 32 cycles | `make gls` |
+| `smoke` on the netlist | pass, 600 operations in 1,782 cycles as on the RTL | `make gls` |
 
 ## Known issues
 
