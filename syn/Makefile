@@ -20,6 +20,7 @@ LOGS          := $(WORK)/logs/asap7/hw_lsu/base
 
 # The report script writes its log here, for example beside a layout it only reads
 REPORT_DIR    ?= $(REPORTS)
+SDC           ?= $(CURDIR)/hw_lsu.sdc
 
 ORFS          := $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/config.mk \
                  WORK_HOME=$(WORK) LSU_SRC=$(SRC) LSU_BUILD=$(BUILD) NUM_CORES=$(JOBS) \
@@ -47,7 +48,7 @@ CORNER_LIBS   = WC_LIB_FILES="$$($(ORFS) print-WC_LIB_FILES | sed 's/^WC_LIB_FIL
                 BC_LIB_FILES="$$($(ORFS) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')"
 
 timing:
-	NETLIST=$(RESULTS)/1_2_yosys.v SDC_FILE=$(CURDIR)/hw_lsu.sdc $(CORNER_LIBS) \
+	NETLIST=$(RESULTS)/1_2_yosys.v SDC_FILE=$(SDC) $(CORNER_LIBS) \
 	sta -no_init -exit timing.tcl 2>&1 | tee $(REPORTS)/timing.log
 
 # Layout through routing, then the report script, which fails on a violation
@@ -76,7 +77,7 @@ place-report:
 report:
 	mkdir -p $(REPORT_DIR)
 	REPORT_MODE=$(REPORT_MODE) RESULTS_DIR=$(RESULTS) REPORTS_DIR=$(REPORTS) LOG_DIR=$(LOGS) \
-	SDC_FILE=$(CURDIR)/hw_lsu.sdc PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 $(CORNER_LIBS) \
+	SDC_FILE=$(SDC) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 $(CORNER_LIBS) \
 	openroad -no_init -no_splash -threads $(JOBS) -exit pnr_report.tcl 2>&1 \
 	  | tee $(REPORT_DIR)/$(REPORT_MODE)_report.log
 
