@@ -124,6 +124,9 @@ foreach path [lsort [glob -nocomplain -directory $logs {[1-6]_*.log}]] {
   if {$hours eq ""} {
     set hours 0
   }
+
+  # Fields such as 08 would read as octal in expr
+  scan "$hours $minutes $seconds" "%d %d %f" hours minutes seconds
   set elapsed [expr {3600 * $hours + 60 * $minutes + $seconds}]
   set megabytes [expr {$kilobytes / 1024}]
   set total_seconds [expr {$total_seconds + $elapsed}]
