@@ -372,6 +372,12 @@ if {$mode eq "layout"} {
   source $::env(PLATFORM_DIR)/setRC.tcl
   estimate_parasitics -placement
   set parasitics "placement estimate, ideal clock"
+
+  # A database taken from clock tree synthesis on (PLACE_ODB) has its tree
+  if {[string index [file tail $odb] 0] >= 4} {
+    set_propagated_clock [all_clocks]
+    set parasitics "placement estimate, propagated clock"
+  }
 }
 
 # -----------------------------------------------------------------------------
