@@ -411,7 +411,9 @@ synthesis again, about 80 minutes at full size (Synthesis), and needs the
 machine alone. Its report (`make -C syn place-report`) times the WC setup and
 BC hold with placement parasitics and an ideal clock, lists the worst path of
 each unit's path group as `syn/timing.tcl` does, and fails only on a missing
-or unparsed file, a missing port delay or a missing reset check.
+or unparsed file, a missing port delay or a missing reset check. `PLACE_ODB`
+names another database of the run, and one taken from clock tree synthesis
+on is timed with its propagated clock.
 
 `make gls` takes the synthesized netlist of the layout run
 (`1_2_yosys.v`, or `GLS_NETLIST`) and fails when it or a cell model is
