@@ -472,9 +472,9 @@ Each entry below is one known issue, with its reason.
    (Synthesis). The worst setup endpoints take the DTLB response, with its
    60% input budget, into the drop flag of each LQ entry, with 46.1 ps of
    slack in RVWMO.
-3. The design has about 495,000 to 530,000 cells against the plan's 200,000
-   (Synthesis), so layout runs at reduced queue sizes (Place and route). The
-   full size is taken only through placement, by `make place`.
+3. The design has about 495,000 to 530,000 cells at full size (Synthesis),
+   so layout runs at reduced queue sizes (Place and route). The full size is
+   taken only through placement, by `make place`, which has not been run.
 4. Reset recovery and removal are timed only after the flow buffers the reset
    net, by the layout report of `make pnr`.
 5. Some CSB hold-back rules cannot be isolated at the ports: the drain
@@ -483,8 +483,15 @@ Each entry below is one known issue, with its reason.
    only cause. The CSB assertion on the done order of one line checks the
    L1D's contract, which the testbench L1D keeps, so it never fires. No test
    reaches the case that the four-cycle reuse delay of a freed entry covers
-   (CSB-5, cover point `c_csb5_reuse_with_waiter` not hit). The 80-cycle
-   bound is measured from a store's retirement, with 4 cycles of slack.
+   (CSB-5, cover point `c_csb5_reuse_with_waiter` not hit).
+   `csb_reuse_waiter` places a load's L1 in each cycle from three before to
+   two after the done response of the last free entry while a committed
+   store waits for it. The store takes the entry in its first free cycle,
+   but the wake carried through the load pipe ends the wait no later than
+   two cycles after the done response, three cycles before the entry can be
+   reused, so the case of the review row appears unreachable in the RTL. The
+   80-cycle bound is measured from a store's retirement, with 4 cycles of
+   slack.
 6. The write-miss stream tests see no write miss at the write port, because
    the store pipes' prefetches hide them. An L1D that drops the prefetch hint
    would give the RVTSO build far less than target 2 on a missing stream.
@@ -492,7 +499,11 @@ Each entry below is one known issue, with its reason.
    wait even when the older store of the set aliased it, as the definition
    of a false wait gives. The count misses a wait whose store's SQ entry is
    reused before the load's next pass reaches L2, and it counts the replay
-   pass of a waiting load that a flush kills in L2.
+   pass of a waiting load that a flush kills in L2. A waiting pass that a
+   flush kills in L3 still sets the dependence record. `CNT_MISSES` leaves
+   out a miss whose load a flush kills in L3 or L4, which Section 5 of the
+   *Headway-LSU Interface Specification* allows, and the testbench accepts
+   that for a flush up to two cycles after the miss, for any load.
 8. A violation candidate that a flush kills in S2 or S3 is dropped with its
    store-set training.
 9. The litmus memory model is one shared image, so a store becomes visible
@@ -581,3 +592,17 @@ Each entry below is one known issue, with its reason.
     failure message of the project's assertion macros. An assertion that
     prints another message, or a `$fatal`, is reported as not run, which
     fails `make mutants` rather than passing it.
+18. The behavioural model of the SSIT RAM drives unknown data in every cycle
+    that does not follow a read, but Verilator turns it into one random value
+    for the whole run, so a use of stale read data that happens to equal that
+    value is not seen. `reset_traffic` skips its check that the L1D reads as
+    offline after a reset when the L1D went idle within two cycles of the
+    reset ending, which happened in 3 of 82 seeds of the release soak.
+19. A release reading of the RTL left these points open: four files pass
+    600 lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_csb.sv`,
+    `hw_lsu_ld_pipe.sv`, 650 to 780 lines with comments and assertions), the
+    LQ keeps a fault cause and a CSB index in the field of an SQ pointer
+    (item 12), the picks have four separate find-first implementations, some
+    combinational modules carry a clock and reset for their assertions only,
+    and the port indentation and the case of local parameters are not
+    uniform across files.
