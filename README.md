@@ -14,6 +14,11 @@ coalesce stores and send its lines out of order, and the RVTSO build drains it
 strictly first in, first out and squashes an executed, uncommitted load whose
 line is invalidated.
 
+This is release 1.0. Every feature of the specification is built and runs
+at the top level on both builds. The figures of the release are given under
+Measured results, and what it does not yet meet, among them the routed
+layout, is listed under Known issues.
+
 ```
                       rename and dispatch (4 a cycle)
                                   |
@@ -282,9 +287,13 @@ value must equal Spike's.
 
 Synthesis was run by `make synth` (`make -C syn synth BUILD=...`) on commit
 0dd5436, with each unit kept as its own module so that the report counts
-cells per unit. The synthesized RTL of that commit is the RTL of this
-release (later commits add only assertion lines). The timing is before
-placement, with ideal clocks and no wires.
+cells per unit. The timing is before placement, with ideal clocks and no
+wires. Later commits changed the RTL in small ways that were not synthesized
+at full size: the merged branches of the split sequencer, the event
+counters' flush rule, the head-busy flag of an SC that fails before its
+request, the SQ search of a load held by a barrier, the widths of the
+retire count ports and assertion lines. The layout runs below synthesized
+the later RTL at reduced sizes.
 
 | Figure | RVWMO | RVTSO |
 |---|---|---|
@@ -441,18 +450,55 @@ parameter of the DUT, which the netlist fixes, and the cover points of
 `dv/tb/tb_cover.sv`, which read internal names, are left out as in every
 build without coverage.
 
-The layout figures are given in the table below.
+The port delays of `syn/hw_lsu.sdc` are taken from the clock pin of one
+flop of the block (the DTLB request flop of load pipe 0), because the
+neighbours' flops sit on the same clock tree. In the first layout run they
+were taken from the clock port, and after clock tree synthesis the tree's
+insertion delay of about 700 ps at WC was charged to every output and
+credited to every input, which failed the DTLB request outputs by 554 ps
+and every input's hold check by up to 590 ps. Before clock tree synthesis
+the clock is ideal and the reference changes nothing, so the synthesis
+figures above hold as they were. The L1D load response inputs and the
+replay request outputs are placed on one edge (`syn/hw_lsu_io.tcl`).
+
+Two layout runs were made, both of the RVWMO build at the sizes above. The
+first, at 40% core utilization and with port delays from the clock port,
+was stopped in clock tree synthesis after the failures above. The second,
+at 50% utilization with the fixes above, reached global routing, and the
+detailed router was then killed by the kernel at a peak of 23.8 GB in its
+first iteration, with seven threads and a `.ci/run` sharing the machine.
+No run has reached detailed routing, so `make pnr` has not passed and its
+report has not run on a routed design. The figures of the second run,
+taken from the flow's logs and metrics of `make pnr`, are given in the
+table below.
 
 | Figure | RVWMO, layout sizes | Measured by |
 |---|---|---|
-| Cells, flops and macros | not run | `make pnr` |
-| Die and core area, utilization | not run | `make pnr` |
-| Worst setup slack, WC and BC, routed | not run | `make pnr` |
-| Worst hold slack, WC and BC, routed | not run | `make pnr` |
-| Reset recovery and removal slack | not run | `make pnr` |
-| Routed wire length, router violations | not run | `make pnr` |
-| Time and peak memory of each flow step | not run | `make pnr` |
+| Cells after synthesis, flops, macros | 135,356, 13,305, 4 x fakeram7_2048x39 | `make pnr` (synthesis report) |
+| Instances after global routing | 137,319 | `make pnr` |
+| Die and core area, utilization | 62,509 um2 and 60,422 um2, 50.6% | `make pnr` |
+| Worst setup slack, WC, after placement, CTS and global routing | -174.1 ps, -81.6 ps, -90.6 ps, at `replay_rob_id_o` from `l1d_ld_rsp_valid_i` | `make pnr` (`make -C syn place-report` for placement) |
+| Worst hold slack, after CTS and global routing | +0.5 ps, +17.0 ps | `make pnr` |
+| Reset recovery and removal slack, after placement | positive at 5,200 checks | `make -C syn place-report` |
+| Clock skew after global routing, setup and hold | 111.9 ps and 116.7 ps | `make pnr` |
+| Global route wire length | 1,211,334 um | `make pnr` |
+| Detailed routing, router violations, routed slack | not reached | `make pnr` |
 | Worst WC setup and BC hold slack, full size, placed | not run | `make place` |
+
+Each flow step's time and peak memory in the second run are given in the
+table below. Synthesis was taken from the first run, whose netlist is the
+same.
+
+| Step | Time | Peak memory |
+|---|---|---|
+| Yosys synthesis (`1_2_yosys`) | 5 min 39 s | 0.5 GB |
+| Floorplan (`2_1` to `2_4`) | 4 min 54 s | 1.0 GB |
+| Global placement (`3_1` and `3_3`) | 15 min 42 s | 2.2 GB |
+| Repair of the design (`3_4`) | 5 min 55 s | 1.4 GB |
+| Detailed placement (`3_5`) | 6 min 52 s | 1.7 GB |
+| Clock tree synthesis and repair (`4_1`) | 7 min 42 s | 2.1 GB |
+| Global routing and repair (`5_1`) | 19 min 10 s | 3.8 GB |
+| Detailed routing (`5_2`), killed | 13 min 44 s | 23.8 GB |
 | Control outputs known after reset, from unknown flops | 19 of 19, in each of 32 cycles | `make gls` |
 | `smoke` on the netlist | pass, 600 operations in 1,782 cycles as on the RTL | `make gls` |
 
@@ -468,15 +514,26 @@ Each entry below is one known issue, with its reason.
    RVWMO, miss data that the LQ head entry drops counts as a late result when
    that entry is not at the ROB head, so the younger marked loads that
    overlap it are replayed early.
-2. Timing is met before placement only, with ideal clocks and no wires
-   (Synthesis). The worst setup endpoints take the DTLB response, with its
-   60% input budget, into the drop flag of each LQ entry, with 46.1 ps of
-   slack in RVWMO.
-3. The design has about 495,000 to 530,000 cells at full size (Synthesis),
-   so layout runs at reduced queue sizes (Place and route). The full size is
-   taken only through placement, by `make place`, which has not been run.
-4. Reset recovery and removal are timed only after the flow buffers the reset
-   net, by the layout report of `make pnr`.
+2. Timing is met at full size before placement only, with ideal clocks and
+   no wires (Synthesis). The worst setup endpoints take the DTLB response,
+   with its 60% input budget, into the drop flag of each LQ entry, with
+   46.1 ps of slack in RVWMO. `make place`, which times the full size with
+   placement parasitics, has not been run.
+3. `make pnr` does not pass after two layout runs at the reduced sizes
+   (Place and route). The best run reached global routing with a WC setup
+   slack of -90.6 ps (-81.6 ps after clock tree synthesis) on the replay
+   request outputs, whose path starts at the L1D load response of the same
+   cycle, and its detailed router ran out of memory at 23.8 GB. Routing,
+   router violations, routed slack at both corners and recovery and removal
+   on the routed reset tree are therefore not shown. The cure left open is
+   in the RTL: the S3 pick of the violation search could prepare its result
+   for each outcome of the two L3 loads, so that the L1D response only
+   selects among them. A further run would use fewer router threads on a
+   machine that runs nothing else.
+4. The design has about 495,000 to 530,000 cells at full size and 135,000 at
+   the layout sizes, past the 40,000 cells at which the flow is run at
+   reduced sizes, and the SSIT's 2,048 valid bits alone take about 20,000
+   cells at the layout sizes.
 5. Some CSB hold-back rules cannot be isolated at the ports: the drain
    request of a head operation and the rule for fewer than two free entries.
    Their cover points count the condition while an entry is held, not as the
