@@ -292,9 +292,10 @@ wires. Later commits changed the RTL in small ways that were not synthesized
 at full size: the merged branches of the split sequencer, the event
 counters' flush rule, the head-busy flag of an SC that fails before its
 request, the SQ search of a load held by a barrier, the widths of the
-retire count ports and assertion lines. The layout runs and `make gls`
-below took the RTL of commit a4e502f at reduced sizes, which has the merged
-split sequencer branches but none of the other changes.
+retire count ports and assertion lines. The layout runs below took the
+RTL of commit a4e502f at reduced sizes, which has the merged split
+sequencer branches but none of the other changes. `make gls` was run on
+both that netlist and a netlist of the release RTL at the same sizes.
 
 | Figure | RVWMO | RVTSO |
 |---|---|---|
