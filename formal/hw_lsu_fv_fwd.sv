@@ -117,20 +117,12 @@ module hw_lsu_fv_fwd
   sq_ptr_t    tail_l3_q;
   logic       search_l3_q;
 
-  // Age of entry idx counted from the head
-  function automatic logic [SQ_IDX_W:0] entry_age(int unsigned idx, sq_ptr_t head);
-    sq_ptr_t ptr;
-    ptr.idx   = SQ_IDX_W'(idx);
-    ptr.wrap  = (SQ_IDX_W'(idx) < head.idx) ? !head.wrap : head.wrap;
-    entry_age = sq_age(ptr, head);
-  endfunction
-
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       known_l1[i] = req_i.valid && sq_view_i[i].valid && sq_view_i[i].addr_valid
                     && !sq_view_i[i].split && (sq_view_i[i].dw_idx == req_i.dw_idx)
                     && |(sq_view_i[i].mask & req_i.mask)
-                    && (entry_age(i, sq_head_i) < sq_age(req_i.sq_tail, sq_head_i));
+                    && (sq_age(sq_entry_ptr(SQ_IDX_W'(i), sq_head_i), sq_head_i) < sq_age(req_i.sq_tail, sq_head_i));
       known_l2[i] = known_l2_q[i] && (sq_view_i[i].ppn == l2_i.ppn);
     end
   end
@@ -168,7 +160,7 @@ module hw_lsu_fv_fwd
     sel_youngest = 1'b1;
     for (int i = 0; i < SQ_DEPTH; i++) begin
       if (known_l3_q[i]) begin
-        sel_youngest &= entry_age(i, head_l3_q) <= sq_age(result.sq_ptr, head_l3_q);
+        sel_youngest &= sq_age(sq_entry_ptr(SQ_IDX_W'(i), head_l3_q), head_l3_q) <= sq_age(result.sq_ptr, head_l3_q);
       end
     end
   end

@@ -162,11 +162,6 @@ module hw_lsu_fv_lq
   assign rob_head     = rob_base_q;
   assign flush_rob_id = rob_base_q + rob_id_t'(flush_pos_i);
 
-  function automatic lq_ptr_t entry_ptr(int unsigned idx, lq_ptr_t from);
-    entry_ptr.idx  = LQ_IDX_W'(idx);
-    entry_ptr.wrap = (LQ_IDX_W'(idx) < from.idx) ? !from.wrap : from.wrap;
-  endfunction
-
   // Dispatch allocates in order at the tail, never in a flush cycle or the
   // cycle after, and never past the free entries
   always_comb begin
@@ -207,7 +202,7 @@ module hw_lsu_fv_lq
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
       ref_kill[i] = flush_valid_i && ref_valid_q[i] &&
-          (lq_age(entry_ptr(i, ref_head_q), ref_head_q) >= flush_pos_i);
+          (lq_age(lq_entry_ptr(LQ_IDX_W'(i), ref_head_q), ref_head_q) >= flush_pos_i);
     end
     ref_tail_after = ref_tail_q;
     for (int o = LQ_DEPTH - 1; o >= 0; o--) begin
@@ -258,8 +253,8 @@ module hw_lsu_fv_lq
   // before the last flush
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      ref_window[i] = lq_age(entry_ptr(i, ref_head_q), ref_head_q) < ref_count;
-      ref_cut[i] = lq_age(entry_ptr(i, ref_tail_q), ref_tail_q) <
+      ref_window[i] = lq_age(lq_entry_ptr(LQ_IDX_W'(i), ref_head_q), ref_head_q) < ref_count;
+      ref_cut[i] = lq_age(lq_entry_ptr(LQ_IDX_W'(i), ref_tail_q), ref_tail_q) <
           lq_age(ref_tail_pre_q, ref_tail_q);
     end
   end
@@ -284,7 +279,7 @@ module hw_lsu_fv_lq
       for (int i = 0; i < LQ_DEPTH; i++) begin
         if (ref_valid_q[i]) begin
           assert (u_dut.rob_id_q[i] ==
-                  rob_base_q + rob_id_t'(lq_age(entry_ptr(i, ref_head_q), ref_head_q)));
+                  rob_base_q + rob_id_t'(lq_age(lq_entry_ptr(LQ_IDX_W'(i), ref_head_q), ref_head_q)));
         end
       end
       if (flush_q) begin
@@ -330,7 +325,7 @@ module hw_lsu_fv_lq
       done_at_head[i] = u_dut.valid_q[i] && u_dut.done_q[i] && (head.idx == LQ_IDX_W'(i));
     end
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      entry_age[i] = lq_age(entry_ptr(i, ref_head_q), ref_head_q);
+      entry_age[i] = lq_age(lq_entry_ptr(LQ_IDX_W'(i), ref_head_q), ref_head_q);
     end
     for (int i = 0; i < LQ_DEPTH; i++) begin
       oldest[i] = candidate[i];

@@ -116,11 +116,6 @@ module hw_lsu_fv_sq
   logic       flush_q;
 
   // Entry pointer with the wrap bit of a live entry
-  function automatic sq_ptr_t entry_ptr(int unsigned idx, sq_ptr_t from);
-    entry_ptr.idx  = SQ_IDX_W'(idx);
-    entry_ptr.wrap = (SQ_IDX_W'(idx) < from.idx) ? !from.wrap : from.wrap;
-  endfunction
-
   logic       [SQ_IDX_W:0] ref_count;
   logic       [SQ_IDX_W:0] ref_uncommitted;
   logic       [       2:0] alloc_cnt;
@@ -143,7 +138,7 @@ module hw_lsu_fv_sq
   assign flush_rob_id    = rob_base_q + rob_id_t'(flush_pos_i);
 
   function automatic rob_id_t entry_rob(int unsigned idx);
-    entry_rob = rob_base_q + rob_id_t'(sq_age(entry_ptr(idx, ref_cmt_q), ref_cmt_q));
+    entry_rob = rob_base_q + rob_id_t'(sq_age(sq_entry_ptr(SQ_IDX_W'(idx), ref_cmt_q), ref_cmt_q));
   endfunction
 
   // Dispatch allocates in order at the tail, never in a flush cycle or the
@@ -204,7 +199,7 @@ module hw_lsu_fv_sq
       if (s1_i[p].valid) begin
         assume (32'(s1_i[p].sq_ptr.idx) < SQ_DEPTH);
         assume (ref_valid_q[s1_i[p].sq_ptr.idx]);
-        assume (s1_i[p].sq_ptr == entry_ptr(s1_i[p].sq_ptr.idx, ref_head_q));
+        assume (s1_i[p].sq_ptr == sq_entry_ptr(s1_i[p].sq_ptr.idx, ref_head_q));
         assume (!s1_i[p].tlb_miss && !s1_i[p].exc && !s1_i[p].split);
       end
       if (s3_i[p].valid) begin
@@ -214,7 +209,7 @@ module hw_lsu_fv_sq
       if (data_valid_i[p]) begin
         assume (32'(data_i[p].sq_ptr.idx) < SQ_DEPTH);
         assume (ref_valid_q[data_i[p].sq_ptr.idx]);
-        assume (data_i[p].sq_ptr == entry_ptr(data_i[p].sq_ptr.idx, ref_head_q));
+        assume (data_i[p].sq_ptr == sq_entry_ptr(data_i[p].sq_ptr.idx, ref_head_q));
       end
       assume (32'(rd_ptr_i[p].idx) < SQ_DEPTH);
     end
@@ -237,7 +232,7 @@ module hw_lsu_fv_sq
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       ref_kill[i] = flush_valid_i && ref_valid_q[i] && !ref_committed_q[i] &&
-          (sq_age(entry_ptr(i, ref_cmt_q), ref_cmt_q) >= flush_pos_i);
+          (sq_age(sq_entry_ptr(SQ_IDX_W'(i), ref_cmt_q), ref_cmt_q) >= flush_pos_i);
     end
   end
 
@@ -321,10 +316,10 @@ module hw_lsu_fv_sq
   // and from the tail to the tail before the last flush
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      ref_window[i] = sq_age(entry_ptr(i, ref_head_q), ref_head_q) < ref_count;
-      ref_cmt_window[i] = sq_age(entry_ptr(i, ref_head_q), ref_head_q) <
+      ref_window[i] = sq_age(sq_entry_ptr(SQ_IDX_W'(i), ref_head_q), ref_head_q) < ref_count;
+      ref_cmt_window[i] = sq_age(sq_entry_ptr(SQ_IDX_W'(i), ref_head_q), ref_head_q) <
           sq_age(ref_cmt_q, ref_head_q);
-      ref_cut[i] = sq_age(entry_ptr(i, ref_tail_q), ref_tail_q) <
+      ref_cut[i] = sq_age(sq_entry_ptr(SQ_IDX_W'(i), ref_tail_q), ref_tail_q) <
           sq_age(ref_tail_pre_q, ref_tail_q);
     end
   end
@@ -367,7 +362,7 @@ module hw_lsu_fv_sq
           if (!ref_committed_q[i]) begin
             assert (u_dut.rob_src[i] == entry_rob(i));
           end
-          assert (u_dut.wrap_vec[i] == entry_ptr(i, ref_head_q).wrap);
+          assert (u_dut.wrap_vec[i] == sq_entry_ptr(SQ_IDX_W'(i), ref_head_q).wrap);
           assert (u_dut.rd_src[i].op == OP_STORE);
           assert (!u_dut.commit_src[i].split && !u_dut.commit_src[i].exc);
           assert (!u_dut.rd_src[i].tlb_wait);
@@ -484,7 +479,7 @@ module hw_lsu_fv_sq
           assert (32'(drain_wait_q[i]) < SQ_DEPTH);
           // Induction strengthening: the stores ahead drain first
           assert (32'(drain_wait_q[i]) + 32'(sq_age(
-              entry_ptr(i, ref_head_q), ref_head_q
+              sq_entry_ptr(SQ_IDX_W'(i), ref_head_q), ref_head_q
           )) < SQ_DEPTH);
         end else begin
           assert (drain_wait_q[i] == '0);

@@ -674,6 +674,17 @@ package hw_lsu_pkg;
     end
   endfunction
 
+  // Pointer of a live entry, whose wrap bit follows from the head
+  function automatic lq_ptr_t lq_entry_ptr(lq_idx_t idx, lq_ptr_t head);
+    lq_entry_ptr.idx  = idx;
+    lq_entry_ptr.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
+  endfunction
+
+  function automatic sq_ptr_t sq_entry_ptr(sq_idx_t idx, sq_ptr_t head);
+    sq_entry_ptr.idx  = idx;
+    sq_entry_ptr.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
+  endfunction
+
   // ROB ids are ordered by distance from the ROB head
   function automatic rob_id_t rob_age(rob_id_t id, rob_id_t head);
     rob_age = id - head;

@@ -75,12 +75,6 @@ module hw_lsu_lq
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
   typedef logic [LQ_IDX_W:0] lq_age_t;
 
-  // Pointer of a live entry, whose wrap bit follows from the head
-  function automatic lq_ptr_t entry_ptr(lq_idx_t idx, lq_ptr_t head);
-    entry_ptr.idx  = idx;
-    entry_ptr.wrap = (idx >= head.idx) ? head.wrap : !head.wrap;
-  endfunction
-
   // Live entries no older (or, when strict, younger) than a pointer. They lie
   // in the ring from the pointer up to the head, so each pointer is decoded
   // once and every entry takes one gate instead of an age subtract and compare.
@@ -371,7 +365,7 @@ module hw_lsu_lq
     for (int p = 0; p < LD_PIPES; p++) begin
       exec_younger[p] = ring_from(l2_i[p].lq_ptr, head_q, 1'b1);
     end
-    late_younger    = ring_from(entry_ptr(late_idx, head_q), head_q, 1'b1);
+    late_younger    = ring_from(lq_entry_ptr(late_idx, head_q), head_q, 1'b1);
     barrier_younger = ring_from(barrier_o.lq_ptr, head_q, 1'b0);
   end
 
@@ -711,7 +705,7 @@ module hw_lsu_lq
 
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      window[i] = lq_age(entry_ptr(lq_idx_t'(i), head_q), head_q) < count;
+      window[i] = lq_age(lq_entry_ptr(lq_idx_t'(i), head_q), head_q) < count;
     end
   end
 `endif

@@ -92,18 +92,13 @@ module hw_lsu_lq_select
       a_oldest_offered,
       pick_valid[0] |-> replay_d[half_req_i.valid].valid && (replay_d[half_req_i.valid].lq_ptr == pick_ptr[0]))
 
-`ifndef SYNTHESIS
-  function automatic int unsigned ring_age(int unsigned idx, lq_idx_t head);
-    ring_age = (idx >= int'(head)) ? idx - int'(head) : idx + LQ_DEPTH - int'(head);
-  endfunction
-`endif
-
   // A ready load that is passed over loses its cycle to an older one
   for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_assert_pick
     `HW_ASSERT(a_older_picked,
-               ready_i[i] && !pick_o[i] |-> pick_valid[0]
-                                           && (ring_age(int'(pick_ptr[0].idx), head_i.idx) <
-                                               ring_age(i, head_i.idx)))
+               ready_i[i] && !pick_o[i] |->
+                   pick_valid[0]
+                   && (lq_age(lq_entry_ptr(pick_ptr[0].idx, head_i), head_i) <
+                       lq_age(lq_entry_ptr(lq_idx_t'(i), head_i), head_i)))
   end
 
 endmodule

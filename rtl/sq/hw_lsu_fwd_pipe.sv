@@ -401,19 +401,13 @@ module hw_lsu_fwd_pipe
   logic       fwd_sq_older;
   logic       known_missed;
 
-  function automatic logic [SQ_IDX_W:0] entry_age(sq_idx_t idx, sq_ptr_t head);
-    sq_ptr_t ptr;
-    ptr.idx   = idx;
-    ptr.wrap  = (idx < head.idx) ? !head.wrap : head.wrap;
-    entry_age = sq_age(ptr, head);
-  endfunction
-
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
       known_l1[i] = req_i.valid && sq_view_i[i].valid && sq_view_i[i].addr_valid
                     && !sq_view_i[i].split && (sq_view_i[i].dw_idx == req_i.dw_idx)
                     && |(sq_view_i[i].mask & req_i.mask)
-                    && (entry_age(SQ_IDX_W'(i), sq_head_i) < sq_age(req_i.sq_tail, sq_head_i));
+                    && (sq_age(sq_entry_ptr(SQ_IDX_W'(i), sq_head_i), sq_head_i)
+                        < sq_age(req_i.sq_tail, sq_head_i));
     end
   end
 

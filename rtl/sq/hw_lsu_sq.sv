@@ -555,14 +555,9 @@ module hw_lsu_sq
   // Outside a walk-back the live entries run exactly from the head to the tail
   logic [SQ_DEPTH-1:0] live_window;
 
-  function automatic sq_ptr_t window_ptr(sq_idx_t idx, sq_ptr_t head);
-    window_ptr.idx  = idx;
-    window_ptr.wrap = (idx < head.idx) ? !head.wrap : head.wrap;
-  endfunction
-
   always_comb begin
     for (int i = 0; i < SQ_DEPTH; i++) begin
-      live_window[i] = sq_age(window_ptr(SQ_IDX_W'(i), head_q), head_q) < sq_age(tail_q, head_q);
+      live_window[i] = sq_age(sq_entry_ptr(SQ_IDX_W'(i), head_q), head_q) < sq_age(tail_q, head_q);
     end
   end
 
