@@ -2,11 +2,12 @@
 # pnr_report.tcl : Layout and placement figures and sign-off checks
 # =============================================================================
 
+source [file join [file dirname [info script]] unit_groups.tcl]
+
 set mode    $::env(REPORT_MODE)
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
 set logs    $::env(LOG_DIR)
-set units   {u_dispatch u_ssp u_lq u_sq u_fwd u_csb g_ld_pipe g_st_pipe u_order u_csr}
 set corners {WC BC}
 
 set failures {}
@@ -384,20 +385,9 @@ if {$mode eq "layout"} {
 # Path groups
 # -----------------------------------------------------------------------------
 
-# Units stay modules in synthesis, so their cells are the children of their
-# instances, and each unit's internal paths form a group as in timing.tcl
 set groups {}
 if {$mode eq "place"} {
-  foreach unit $units {
-    set unit_cells [get_cells -quiet ${unit}*/*]
-    if {[llength $unit_cells] > 0} {
-      group_path -name $unit -from $unit_cells -to $unit_cells
-      lappend groups $unit
-    }
-  }
-  group_path -name inputs -from [all_inputs]
-  group_path -name outputs -to [all_outputs]
-  lappend groups inputs outputs clk_i
+  set groups [unit_path_groups]
 }
 
 # -----------------------------------------------------------------------------

@@ -2,7 +2,7 @@
 # timing.tcl : Pre-placement timing of the synthesized netlist
 # =============================================================================
 
-set units {u_dispatch u_ssp u_lq u_sq u_fwd u_csb g_ld_pipe g_st_pipe u_order u_csr}
+source [file join [file dirname [info script]] unit_groups.tcl]
 
 # -----------------------------------------------------------------------------
 # Design
@@ -26,20 +26,7 @@ read_sdc $::env(SDC_FILE)
 # Path groups
 # -----------------------------------------------------------------------------
 
-# A path search per unit is slow, so paths are sorted into groups once:
-# inside each unit, from inputs and to outputs. Synthesis keeps each unit as a
-# module, so its cells are the children of its instance.
-set groups {}
-foreach unit $units {
-  set cells [get_cells -quiet ${unit}*/*]
-  if {[llength $cells] > 0} {
-    group_path -name $unit -from $cells -to $cells
-    lappend groups $unit
-  }
-}
-group_path -name inputs -from [all_inputs]
-group_path -name outputs -to [all_outputs]
-lappend groups inputs outputs clk_i
+set groups [unit_path_groups]
 
 # Unit of a pin or port, from the flattened instance name. Mapped gates have
 # generated names and no unit, so only flops, macros and ports are placed.
