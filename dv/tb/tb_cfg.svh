@@ -90,7 +90,6 @@ class tb_cfg;
   // below 1e-19 per cycle.
   int unsigned stall_cap          = 64;
   int unsigned stall_pct_max      = 50;
-  int unsigned flush_bound        = 8;
 
   function void stall_check(string knob, int unsigned pct, inout string why);
     if (why == "" && pct > stall_pct_max) begin
@@ -113,8 +112,8 @@ class tb_cfg;
     int unsigned per_op;
 
     why = "";
-    if (replay_delay_max > flush_bound) begin
-      why = $sformatf("replay_delay_max is %0d, beyond F = %0d", replay_delay_max, flush_bound);
+    if (replay_delay_max > REPLAY_FLUSH_MAX) begin
+      why = $sformatf("replay_delay_max is %0d, beyond F = %0d", replay_delay_max, REPLAY_FLUSH_MAX);
       return 0;
     end
     stall_check("retire_stall_pct", retire_stall_pct, why);
@@ -140,7 +139,7 @@ class tb_cfg;
     drain  = 80 + SQ_DEPTH * (stall_cap + done);
     head   = 7 + stall_cap + amo_max;
     per_op = issue + 2 * walk + drain + LQ_DEPTH * (miss + pass) + 2 * miss + 6 * pass
-           + 2 * retire + flush_bound;
+           + 2 * retire + REPLAY_FLUSH_MAX;
     if (issue + walk + 2 * pass + drain + head + retire > per_op) begin
       per_op = issue + walk + 2 * pass + drain + head + retire;
     end

@@ -14,6 +14,9 @@ package tb_pkg;
   localparam int unsigned ROB_IDS = 1 << ROB_ID_W;
   localparam int unsigned MAX_ERRORS = 20;
 
+  // Cycles within which the ROB flushes from a load named by a replay request (F)
+  localparam int unsigned REPLAY_FLUSH_MAX = 8;
+
   // ===========================================================================
   // DUT drive and sample bundles
   // ===========================================================================

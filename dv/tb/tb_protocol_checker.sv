@@ -290,8 +290,7 @@ module tb_protocol_checker
   // request. A load retired in the cycle of its request is left to
   // a_named_not_retired. A test whose ROB must be slower waives the check.
 
-  localparam int unsigned ReplayFlushMax = 8;
-  localparam int unsigned OwedSlots      = 16;
+  localparam int unsigned OwedSlots = 16;
 
   logic        owed_valid_q[OwedSlots];
   rob_id_t     owed_id_q   [OwedSlots];
@@ -309,7 +308,7 @@ module tb_protocol_checker
     flush_overdue = 1'b0;
     overdue_id    = '0;
     for (int s = 0; s < OwedSlots; s++) begin
-      if (owed_valid_q[s] && owed_age_q[s] >= ReplayFlushMax && !flush_kills(owed_id_q[s])) begin
+      if (owed_valid_q[s] && owed_age_q[s] >= REPLAY_FLUSH_MAX && !flush_kills(owed_id_q[s])) begin
         flush_overdue = 1'b1;
         overdue_id    = owed_id_q[s];
       end
@@ -330,7 +329,7 @@ module tb_protocol_checker
       // Answered, reported or one cycle older
       for (int s = 0; s < OwedSlots; s++) begin
         if (owed_valid_q[s]) begin
-          if (flush_kills(owed_id_q[s]) || owed_age_q[s] >= ReplayFlushMax) begin
+          if (flush_kills(owed_id_q[s]) || owed_age_q[s] >= REPLAY_FLUSH_MAX) begin
             owed_valid_q[s] <= 1'b0;
           end else begin
             owed_age_q[s] <= owed_age_q[s] + 1;
@@ -360,7 +359,7 @@ module tb_protocol_checker
     bound_waived_q <= tb_replay_bound_waiver != "";
     if (tb_replay_bound_waiver != "" && !waiver_shown_q) begin
       tb_info($sformatf("replay request to flush bound F = %0d not checked in this test: %s",
-                        ReplayFlushMax, tb_replay_bound_waiver));
+                        REPLAY_FLUSH_MAX, tb_replay_bound_waiver));
       waiver_shown_q <= 1'b1;
     end
   end
@@ -370,7 +369,7 @@ module tb_protocol_checker
   a_replay_flush_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || bound_waived_q) !flush_overdue)
   else tb_error($sformatf("testbench: no flush from rob %0d within %0d cycles of its replay request",
-                          overdue_id, ReplayFlushMax));
+                          overdue_id, REPLAY_FLUSH_MAX));
 
   // verilog_format: on
 
@@ -567,7 +566,7 @@ module tb_protocol_checker
 
       // Retired operations have fallen behind the ROB head
       while (e2e_open.size() > 0 &&
-             rob_age_tb(e2e_open[0].rob_id, rob_head_id_i) >= ROB_IDS / 2) begin
+             int'(rob_age(e2e_open[0].rob_id, rob_head_id_i)) >= ROB_IDS / 2) begin
         void'(e2e_open.pop_front());
       end
 
@@ -597,10 +596,6 @@ module tb_protocol_checker
       end
     end
   end
-
-  function automatic int unsigned rob_age_tb(rob_id_t id, rob_id_t head);
-    return int'(rob_id_t'(id - head));
-  endfunction
 
   final begin
     if (!e2e_off) begin
