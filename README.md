@@ -157,12 +157,12 @@ make target named in each row. The target tests are also pass criteria of
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
 | Tests (top level, unit and litmus) | all pass | 228 of 229 pass, `replay_retire_window` fails (Known issues, item 16) | 230 pass | `make test` |
-| RTL line points hit, both builds | at least 90% | 460 of 460 (100.0%) | 458 of 458 (100.0%) | `make coverage` |
-| RTL branch points hit, both builds | at least 90% | 528 of 531 (99.4%) | 526 of 530 (99.2%) | `make coverage` |
+| RTL line points hit, both builds | at least 90% | 457 of 457 (100.0%) | 455 of 455 (100.0%) | `make coverage` |
+| RTL branch points hit, both builds | at least 90% | 522 of 525 (99.4%) | 520 of 524 (99.2%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 326 of 327 hit, 1 excluded | 327 of 328 hit | `make coverage` (Known issues, item 13) |
 | Formal proofs at small sizes | the five properties | 13 proofs, 3 cover checks and the elaboration check pass, property 5 per unit (Known issues, item 12) | | `make formal` |
 | Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 34 killed, none waived, survived or not run | | `make mutants` |
-| `.ci/run` on the 8-core machine | half an hour | 32 min 34 s (formal 527 s, test 1,320 s, mutants 1,684 s), beside a layout run (Known issues, item 14) | | `.ci/run` |
+| `.ci/run` on the 8-core machine | half an hour | 15 min 47 s (formal 293 s, test 555 s, mutants 725 s) | | `.ci/run` |
 | Murphi message model, with the CSB hold-back and drain | no error | 182,369 states, 12 s | 83,758 states, 6 s | `make model` |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 59 s | `make model` |
 
@@ -612,16 +612,13 @@ Each entry below is one known issue, with its reason.
     atomic response in the cycle its request is accepted, the ordering
     unit's writeback state held by the late port, a write of the reserved
     mode value 3 and, in RVTSO, a flush that kills all 48 SQ entries.
-14. `.ci/run` took 32 minutes 34 seconds on the 8-core machine, on a clean
-    clone with an empty HOME, against the half-hour aim. The global and
-    detailed routing of a layout run shared the machine for most of it (load
-    average up to 20), and the targets used 122 minutes of processor time.
-    The same targets took 24 minutes 21 seconds in an earlier release beside
-    one synthesis run, so the miss comes mostly from the shared machine, but
-    this release adds four proofs, three proof covers and nine tests. The
-    mutants are the longest target (1,684 s for 34 rows), and the test
-    models, built with coverage, take about 1.7 times as long to run as
-    models without it.
+14. `.ci/run` took 15 minutes 47 seconds on the 8-core machine, on a clean
+    clone with an empty HOME, with nothing else running, and the targets
+    used 111 minutes of processor time. A run of the same targets beside the
+    global and detailed routing of a layout took 32 minutes 34 seconds, past
+    the half-hour aim, so a busy machine can still miss it. The mutants are
+    the longest target (725 s for 34 rows), and the test models, built with
+    coverage, take about 1.7 times as long to run as models without it.
 15. The Murphi message model releases held-back CSB entries at any time, so
     the hold-back counters, the 80-cycle bound, the write registers, the L1D
     going offline, byte masks and the reuse delay are not modelled. In RVTSO
