@@ -50,6 +50,11 @@ class tb_l1d;
   line_addr_t   last_load_line;
   int unsigned  mshr_busy;
 
+  // Response of the next request of an LQ index, set by a test. A forced
+  // refusal keeps a spare line fetching, so that an MSHR frees later.
+  l1d_status_e  forced_rsp        [   lq_idx_t];
+  line_addr_t   spare_line;
+
   // Load channel, one request per pipe in L1 and its response in L3
   logic         req_valid         [   LD_PIPES];
   l1d_ld_req_t  req               [   LD_PIPES];
@@ -137,6 +142,7 @@ class tb_l1d;
       rsp[p]       = '0;
     end
     mshr_busy        = 0;
+    spare_line       = '1;
     fill_valid       = 1'b0;
     wr_ready         = 1'b0;
     done_valid       = 1'b0;
@@ -231,7 +237,10 @@ class tb_l1d;
     last_load_line = line;
     rsp_valid[p] = 1'b1;
     rsp[p]       = '0;
-    if (mshr_busy >= cfg.mshr_count) begin
+    if (forced_rsp.exists(req[p].id)) begin
+      forced_response(p, pa, forced_rsp[req[p].id]);
+      forced_rsp.delete(req[p].id);
+    end else if (mshr_busy >= cfg.mshr_count) begin
       rsp[p].status = L1D_REFUSED;
       refusals++;
     end else if (present.exists(line) && !rng.chance(cfg.ld_miss_pct)) begin
@@ -239,24 +248,46 @@ class tb_l1d;
       rsp[p].data   = read_as_of(pa, req_cycle[p]);
       hits++;
     end else begin
-      longint latency;
-      rsp[p].status = L1D_MISS;
-      latency = longint'(rng.range(cfg.fill_min, cfg.fill_max));
-      if (rng.chance(cfg.fill_long_pct))
-        latency = longint'(rng.range(cfg.fill_long_min, cfg.fill_long_max));
-      if (latency < 2) latency = 2;
-      fills.push_back('{id: req[p].id, pa: pa, ready: tb_cycle + 1 + latency});
-      owed[req[p].id] = 1'b1;
-      if (tb_cycle - last_flush_cycle <= 2) begin
-        misses_near_flush++;
-      end else begin
-        if (!far_misses.exists(tb_cycle)) far_misses[tb_cycle] = 0;
-        far_misses[tb_cycle]++;
-      end
-      miss_allocs[req[p].id] = env.disp.lq_allocs[req[p].id];
-      mshr_busy++;
-      misses++;
+      start_miss(p, pa);
     end
+  endfunction
+
+  function void start_miss(int p, paddr_t pa);
+    longint latency;
+    rsp[p].status = L1D_MISS;
+    latency = longint'(rng.range(cfg.fill_min, cfg.fill_max));
+    if (rng.chance(cfg.fill_long_pct))
+      latency = longint'(rng.range(cfg.fill_long_min, cfg.fill_long_max));
+    if (latency < 2) latency = 2;
+    fills.push_back('{id: req[p].id, pa: pa, ready: tb_cycle + 1 + latency});
+    owed[req[p].id] = 1'b1;
+    if (tb_cycle - last_flush_cycle <= 2) begin
+      misses_near_flush++;
+    end else begin
+      if (!far_misses.exists(tb_cycle)) far_misses[tb_cycle] = 0;
+      far_misses[tb_cycle]++;
+    end
+    miss_allocs[req[p].id] = env.disp.lq_allocs[req[p].id];
+    mshr_busy++;
+    misses++;
+  endfunction
+
+  function void forced_response(int p, paddr_t pa, l1d_status_e status);
+    case (status)
+      L1D_HIT: begin
+        rsp[p].status = L1D_HIT;
+        rsp[p].data   = read_as_of(pa, req_cycle[p]);
+        hits++;
+      end
+      L1D_MISS: start_miss(p, pa);
+      default: begin
+        rsp[p].status        = L1D_REFUSED;
+        fetching[spare_line] = tb_cycle + longint'(rng.range(2, 12));
+        spare_line--;
+        mshr_busy++;
+        refusals++;
+      end
+    endcase
   endfunction
 
   function void check_online(tb_sample_t s);

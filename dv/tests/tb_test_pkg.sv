@@ -14,6 +14,7 @@ package tb_test_pkg;
   `include "tb_model_tests.svh"
   `include "tb_trace_tests.svh"
   `include "tb_squash_tests.svh"
+  `include "tb_pick_tests.svh"
   `include "tb_order_fix_tests.svh"
   `include "tb_split_tests.svh"
   `include "tb_lq_split_tests.svh"

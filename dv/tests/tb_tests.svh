@@ -60,8 +60,9 @@ class tb_tests extends tb_test_base;
     tb_s2_review_tests s2       = new(this);
     tb_model_tests     model    = new(this);
     tb_replay_tests    replay   = new(this);
+    tb_pick_tests      pick     = new(this);
     tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, head, split, lq_split, order,
-                                    gap, s2, model, replay};
+                                    gap, s2, model, replay, pick};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);
