@@ -21,6 +21,8 @@ class tb_pick_monitor extends tb_squash_monitor;
   int unsigned contested;
   int unsigned two_writes;
   int unsigned spared;
+  int unsigned inv_beside;
+  int unsigned inv_first;
   int unsigned stage_count[string];
 
   function new(tb_env env, mem_model_e mem_model);
@@ -37,6 +39,8 @@ class tb_pick_monitor extends tb_squash_monitor;
     contested      = 0;
     two_writes     = 0;
     spared         = 0;
+    inv_beside     = 0;
+    inv_first      = 0;
   endfunction
 
   // ===========================================================================
@@ -131,6 +135,16 @@ class tb_pick_monitor extends tb_squash_monitor;
     return 0;
   endfunction
 
+  // An invalidation shown from S1 to S2 of a store written in the cycle
+  function bit last_inv_near(longint cycle);
+    foreach (inv_cycles[line]) begin
+      foreach (inv_cycles[line][i]) begin
+        if (inv_cycles[line][i] >= cycle && inv_cycles[line][i] <= cycle + 1) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function string stage_at_s2(tb_squash_op load, longint cycle);
     longint stage;
     stage = cycle + 2 - load.value_l1;
@@ -175,6 +189,7 @@ class tb_pick_monitor extends tb_squash_monitor;
       if (found > 1) contested++;
       if (writes.size() > 1) two_writes++;
       if (killed > 0) spared++;
+      if (last_inv_near(cycle)) inv_beside++;
       if (!stage_count.exists(stage_at_s2(oldest, cycle))) stage_count[stage_at_s2(oldest, cycle)] = 0;
       stage_count[stage_at_s2(oldest, cycle)]++;
       if (!named.exists(cycle + 2)) begin
@@ -186,6 +201,9 @@ class tb_pick_monitor extends tb_squash_monitor;
                  stage_at_s2(oldest, cycle),
                  oldest.value_l1
                  ));
+      end else if (named[cycle+2] != null && named[cycle+2].serial < oldest.serial &&
+                   inv_explains(named[cycle+2], cycle + 2)) begin
+        inv_first++;
       end else if (named[cycle+2] != null && named[cycle+2].serial > oldest.serial) begin
         missed++;
         tb_error($sformatf(
@@ -245,12 +263,14 @@ class tb_pick_monitor extends tb_squash_monitor;
             head_named
             ));
     tb_info($sformatf(
-            "due: %0d, %0d missed, %0d with several violators, %0d with two address writes, %0d with a violator killed in S2 or S3",
+            "due: %0d, %0d missed, %0d with several violators, %0d with two address writes, %0d with a violator killed in S2 or S3, %0d with an invalidation in S1 or S2, %0d naming an older load that an invalidation explains",
             due,
             missed,
             contested,
             two_writes,
-            spared
+            spared,
+            inv_beside,
+            inv_first
             ));
     tb_info($sformatf("oldest violator in S2:%s", stages));
   endfunction
@@ -486,7 +506,7 @@ class tb_pick_tests extends tb_review_tests;
     // Eviction of the line of A or of B, shown to the LSU in cycle t + offset
     if (rng.chance(35)) begin
       rd.inv_va     = rng.chance(60) ? x_line : y_line;
-      rd.inv_offset = rng.range(-2, 4);
+      rd.inv_offset = int'(rng.range(0, 6)) - 2;
     end
     rd.fill_latency = rng.range(3, 24);
     rd.replay_delay = rng.range(1, REPLAY_FLUSH_MAX);
