@@ -281,6 +281,7 @@ endclass
 // around them
 class tb_pick_round;
 
+  int          blocker;
   int          early;
   int          forward;
   int          store_a;
@@ -299,6 +300,7 @@ class tb_pick_round;
   bit          speculative;
 
   function new();
+    blocker     = -1;
     forward     = -1;
     middle      = -1;
     middle_held = 1'b0;
@@ -453,7 +455,11 @@ class tb_pick_tests extends tb_review_tests;
     y      = y_line + vaddr_t'(8 * rng.range(0, 7));
     z      = x_line + vaddr_t'((x - x_line + 8) % 64);
 
-    // Program order: early, F, A, loads, B and M in either order, loads
+    // Program order: a held load of another page in half the rounds, an early
+    // load of A's line, F, A, loads, B and M in either order, loads. Behind
+    // the held load the early load writes back and cannot retire, so an
+    // RVTSO squash can name it beside the store violators.
+    if (rng.chance(50)) rd.blocker = add_load(env.prog.page_va(0) + vaddr_t'(64 * line), 1);
     rd.early = add_load(z, 0);
     if (rng.chance(50)) rd.forward = add_store(x, 64'h4600_0000_0000_0000 + 64'(r));
     size       = pick_size(0);
@@ -542,6 +548,7 @@ class tb_pick_tests extends tb_review_tests;
     t = tb_cycle + 18;
     void'(release_issue(rd.store_a, t));
     void'(release_issue(rd.store_b, t));
+    if (rd.blocker >= 0) void'(release_issue(rd.blocker, t + 6));
     foreach (rd.loads[i]) void'(release_issue(rd.loads[i], t + longint'(rd.offsets[i])));
     foreach (rd.flush_progs[i]) begin
       void'(flush_at(rd.flush_progs[i], t + longint'(rd.flush_offsets[i])));
