@@ -392,7 +392,7 @@ class tb_pick_tests extends tb_review_tests;
   // and B in program order, an older store F can forward to loads of A's
   // doubleword, and a store M between A and the later loads can forward too
   // or hold them with missing data. Flushes land in S2 and S3, from a load,
-  // from B or from before A, and an invalidation of a line of the round
+  // B, M, A or the load before A, and an eviction of the line of A or B
   // arrives around the search.
 
   localparam int Offsets[9] = '{-14, -12, -4, -3, -2, -1, 0, 1, 3};

@@ -643,9 +643,18 @@ Each entry below is one known issue, with its reason.
     every top-level and litmus test except `squash_random` and
     `squash_cross_page`, which hold each flush until the load has written
     back and waive the check. Head advance, retirement and a flush in one
-    cycle, an entry freed in S2 and allocated again in S3, a split load half
-    in S3 and an invalidation squash beside a store violation were worked
-    through the rules only.
+    cycle, an entry freed in S2 and allocated again in S3 and a split load
+    half in S3 were worked through the rules only. An invalidation squash
+    beside a store violation is run by `replay_pick_rounds`, in which both
+    store pipes resolve in one cycle over loads placed in the LQ and in L2
+    to L4 of both load pipes, with a chosen L1D response for each load,
+    forwarding stores, flushes in S2 and S3 and evictions from S0 to S3,
+    and more loosely by `replay_pick_random`. Only these two tests check
+    that a request never names the ROB head outside the RVTSO squash, nor
+    a load that the flush of its cycle kills. A request whose load is
+    killed before it writes back is not judged against the true
+    violations, and a request is taken as explained by any invalidation of
+    its load's line after the load's first issue.
 17. A mutant is counted as killed only by its test's FAIL line or by the
     failure message of the project's assertion macros. An assertion that
     prints another message, or a `$fatal`, is reported as not run, which
