@@ -135,7 +135,7 @@ module hw_lsu
   ld_l2_t       [LD_PIPES-1:0]   ld_l2;
   logic         [LD_PIPES-1:0]   ld_l2_half;
   logic         [LD_PIPES-1:0]   fwd_l2_wait;
-  ld_park_t     [LD_PIPES-1:0]   ld_l3_park;
+  ld_take_t     [LD_PIPES-1:0]   ld_l3_take;
   ld_l4_t       [LD_PIPES-1:0]   ld_l4;
   logic         [LD_PIPES-1:0]   ld_l4_pass;
   fwd_req_t     [LD_PIPES-1:0]   fwd_req;
@@ -246,7 +246,7 @@ module hw_lsu
     .l2_i           (ld_l2),
     .l2_half_i      (ld_l2_half),
     .l2_wait_i      (fwd_l2_wait),
-    .l3_park_i      (ld_l3_park),
+    .l3_take_i      (ld_l3_take),
     .l3_fwd_i       (fwd_result),
     .l4_i           (ld_l4),
     .l4_pass_i      (ld_l4_pass),
@@ -401,7 +401,7 @@ module hw_lsu
       .wb_o             (ld_wb_o[p]),
       .cancel_valid_o   (ld_cancel_valid_o[p]),
       .cancel_pdst_o    (ld_cancel_pdst_o[p]),
-      .l3_park_o        (ld_l3_park[p]),
+      .l3_take_o        (ld_l3_take[p]),
       .l4_o             (ld_l4[p]),
       .l4_pass_o        (ld_l4_pass[p]),
       .half_o           (ld_half[p])

@@ -623,11 +623,15 @@ package hw_lsu_pkg;
     logic [1:0][3:0] replay_reason;  // wait reason of each pipe's park, WAIT_NONE when none
   } lsu_events_t;
 
-  // Load pipe L3: a pass that takes no data and parks for a replay or for the ROB head
+  // Load pipe L3: whether the pass takes data, with the L1D response term kept apart. A pass
+  // takes data when take is set, or when take_rsp and rsp are both set.
   typedef struct packed {
-    logic    valid;
+    logic    valid;      // a load pass, not a split half, live after the flush of L3
     lq_ptr_t lq_ptr;
-  } ld_park_t;
+    logic    take;       // takes data whatever the L1D answers
+    logic    take_rsp;   // takes data when the L1D answers hit or miss
+    logic    rsp;        // the L1D answered hit or miss
+  } ld_take_t;
 
   // ===========================================================================
   // Helper functions

@@ -48,7 +48,7 @@ module hw_lsu_lq_search
     // Loads that will search the SQ again or take no data in this pass
     input logic        [LD_PIPES-1:0] l2_wait_i,
     input logic        [LQ_DEPTH-1:0] park_i,
-    input ld_park_t    [LD_PIPES-1:0] l3_park_i,
+    input ld_take_t    [LD_PIPES-1:0] l3_take_i,
     input fwd_result_t [LD_PIPES-1:0] l3_fwd_i,
     input ld_l4_t      [LD_PIPES-1:0] l4_i,
     input logic        [LD_PIPES-1:0] l4_pass_i,
@@ -522,20 +522,31 @@ module hw_lsu_lq_search
   // The L2 candidates are in L3 now and the L3 candidates in L4. A pass that
   // parks or waits for the ROB head took no data and searches again or runs at
   // the head. A candidate that a flush kills in this cycle needs no request.
-  logic    [CANDS-1:0] cand_valid;
-  rob_id_t [CANDS-1:0] cand_rob_id;
-  logic    [CANDS-1:0] took_data;
-  logic    [CANDS-1:0] pass_fwd;
-  sq_ptr_t [CANDS-1:0] pass_fwd_ptr;
-  sq_age_t [CANDS-1:0] pass_fwd_age;
-  logic    [CANDS-1:0] violates;
-  logic [CANDS-1:0] keep;
-  logic [CANDS-1:0] win;
+  localparam int unsigned OUTCOMES = 1 << LD_PIPES;
 
+  typedef logic [LD_PIPES-1:0] outcome_t;
+
+  logic       [   CANDS-1:0]            cand_valid;
+  rob_id_t    [   CANDS-1:0]            cand_rob_id;
+  logic       [   CANDS-1:0]            took_data;
+  outcome_t                             l3_took;
+  logic       [   CANDS-1:0]            pass_fwd;
+  sq_ptr_t    [   CANDS-1:0]            pass_fwd_ptr;
+  sq_age_t    [   CANDS-1:0]            pass_fwd_age;
+  logic       [   CANDS-1:0]            violates;
+  logic       [   CANDS-1:0]            ready;
+  logic       [OUTCOMES-1:0][CANDS-1:0] keep_by;
+  logic       [OUTCOMES-1:0][CANDS-1:0] win_by;
+  lq_squash_t [OUTCOMES-1:0]            squash_by;
+  logic       [   CANDS-1:0]            keep;
+  logic       [   CANDS-1:0]            win;
+
+  // The L1D response reaches an L2 candidate's flag only through the rsp term
   always_comb begin
     took_data[0] = 1'b1;
     for (int p = 0; p < LD_PIPES; p++) begin
-      took_data[1+p] = !l3_park_i[p].valid;
+      took_data[1+p] = !l3_take_i[p].valid || l3_take_i[p].take
+                       || (l3_take_i[p].take_rsp && l3_take_i[p].rsp);
       took_data[1+LD_PIPES+p] = l4_i[p].valid
                                 && (l4_i[p].done || (l4_i[p].wait_reason == WAIT_MISS));
     end
@@ -593,31 +604,45 @@ module hw_lsu_lq_search
 
   always_comb begin
     for (int c = 0; c < CANDS; c++) begin
-      cand_valid[c] = cand_q[c].valid;
+      cand_valid[c]  = cand_q[c].valid;
       cand_rob_id[c] = cand_q[c].rob_id;
-      keep[c] = cand_valid[c] && took_data[c] && violates[c] && !killed[c];
+      ready[c]       = cand_valid[c] && violates[c] && !killed[c];
     end
-    for (int c = 0; c < CANDS; c++) begin
-      win[c] = keep[c];
-      for (int d = 0; d < CANDS; d++) begin
-        if ((d != c) && keep[d] && !older_q[c][d]) begin
-          win[c] = 1'b0;
+  end
+
+  // Request for each outcome of the L2 candidates' passes, bit p of the
+  // outcome standing for the took-data flag of pipe p
+  always_comb begin
+    for (int o = 0; o < OUTCOMES; o++) begin
+      keep_by[o]             = ready & took_data;
+      keep_by[o][LD_PIPES:1] = ready[LD_PIPES:1] & outcome_t'(o);
+
+      for (int c = 0; c < CANDS; c++) begin
+        win_by[o][c] = keep_by[o][c];
+        for (int d = 0; d < CANDS; d++) begin
+          if ((d != c) && keep_by[o][d] && !older_q[c][d]) begin
+            win_by[o][c] = 1'b0;
+          end
+        end
+      end
+
+      squash_by[o]       = '0;
+      squash_by[o].valid = keep_by[o] != '0;
+      for (int c = 0; c < CANDS; c++) begin
+        if (win_by[o][c]) begin
+          squash_by[o].rob_id |= cand_q[c].rob_id;
+          squash_by[o].violation |= cand_q[c].violation;
+          squash_by[o].train |= cand_q[c].train;
         end
       end
     end
   end
 
-  always_comb begin
-    squash_o       = '0;
-    squash_o.valid = keep != '0;
-    for (int c = 0; c < CANDS; c++) begin
-      if (win[c]) begin
-        squash_o.rob_id |= cand_q[c].rob_id;
-        squash_o.violation |= cand_q[c].violation;
-        squash_o.train |= cand_q[c].train;
-      end
-    end
-  end
+  // The L1D responses only select
+  assign l3_took  = took_data[LD_PIPES:1];
+  assign squash_o = squash_by[l3_took];
+  assign keep     = keep_by[l3_took];
+  assign win      = win_by[l3_took];
 
   // ===========================================================================
   // Assertions
@@ -694,7 +719,7 @@ module hw_lsu_lq_search
     `HW_ASSERT_NEVER(a_l2_searched, l2_i[p].valid && searched_i[l2_i[p].lq_ptr.idx])
     `HW_ASSERT(
         a_l3_candidate_pass,
-        cand_q[1+p].valid && l3_park_i[p].valid |-> (l3_park_i[p].lq_ptr.idx == cand_idx_q[1+p]))
+        cand_q[1+p].valid && l3_take_i[p].valid |-> (l3_take_i[p].lq_ptr.idx == cand_idx_q[1+p]))
     `HW_ASSERT(a_l3_candidate_entry,
                cand[1+LD_PIPES+p].valid |-> (cand_q[1+p].rob_id == rob_id_i[l3_ptr_q[p].idx]))
     `HW_ASSERT(a_l4_candidate_pass,

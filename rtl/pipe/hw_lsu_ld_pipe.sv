@@ -63,7 +63,7 @@ module hw_lsu_ld_pipe
   output wb_t      wb_o,
   output logic     cancel_valid_o,
   output preg_t    cancel_pdst_o,
-  output ld_park_t l3_park_o,
+  output ld_take_t l3_take_o,
   output ld_l4_t   l4_o,
   output logic     l4_pass_o,
 
@@ -173,14 +173,17 @@ module hw_lsu_ld_pipe
   logic       l3_at_head;
   logic       l3_hit;
   logic       l3_miss;
+  logic       l3_early_done;
+  ld_wait_e   l3_early_reason;
+  logic       l3_by_l1d;
   logic       l3_done;
   logic       l3_use_fwd;
+  logic       l3_stale;
   logic       l3_drop;
   ld_wait_e   l3_reason;
   xdata_t     l3_dword;
   xdata_t     l3_data;
   ld_l4_t     l3_result;
-  logic       l3_take;
   half_rsp_t  l3_half;
 
   // L4
@@ -460,36 +463,49 @@ module hw_lsu_ld_pipe
   assign l3_hit  = l3_rsp_due_q && l1d_rsp_valid_i && (l1d_rsp_i.status == L1D_HIT);
   assign l3_miss = l3_rsp_due_q && l1d_rsp_valid_i && (l1d_rsp_i.status == L1D_MISS);
 
-  // Outcome in priority order
+  // Outcome in priority order. The rules ahead of the L1D response are kept apart, so that
+  // the violation search can take them without waiting for the response.
   always_comb begin
-    l3_done    = 1'b0;
-    l3_use_fwd = 1'b0;
-    l3_reason  = WAIT_NONE;
+    l3_early_done   = 1'b0;
+    l3_early_reason = WAIT_NONE;
+    l3_use_fwd      = 1'b0;
+    l3_by_l1d       = 1'b0;
     if (l3_q.exc) begin
-      l3_reason = WAIT_HEAD;
+      l3_early_reason = WAIT_HEAD;
     end else if (l3_tlb_miss_q) begin
-      l3_reason = WAIT_TLB;
+      l3_early_reason = WAIT_TLB;
     end else if (l3_q.split || (l3_q.op == OP_LR)) begin
-      l3_reason = WAIT_HEAD;
+      l3_early_reason = WAIT_HEAD;
     end else if (l3_barrier_q) begin
-      l3_reason = WAIT_BARRIER;
+      l3_early_reason = WAIT_BARRIER;
     end else if (fwd_result_i.kind == FWD_WAIT) begin
-      l3_reason = fwd_result_i.wait_reason;
+      l3_early_reason = fwd_result_i.wait_reason;
     end else if (fwd_result_i.kind == FWD_DATA) begin
-      l3_done    = 1'b1;
-      l3_use_fwd = 1'b1;
-    end else if (l3_hit) begin
-      l3_done = 1'b1;
-    end else if (l3_miss) begin
-      l3_reason = WAIT_MISS;
+      l3_early_done = 1'b1;
+      l3_use_fwd    = 1'b1;
     end else begin
-      l3_reason = WAIT_MSHR;
+      l3_by_l1d = 1'b1;
+    end
+  end
+
+  always_comb begin
+    l3_done   = l3_early_done;
+    l3_reason = l3_early_reason;
+    if (l3_by_l1d) begin
+      if (l3_hit) begin
+        l3_done = 1'b1;
+      end else if (l3_miss) begin
+        l3_reason = WAIT_MISS;
+      end else begin
+        l3_reason = WAIT_MSHR;
+      end
     end
   end
 
   // The line left the L1D after the tag compare, so the data may be stale. The ROB head load
   // keeps it because nothing older can observe the order, and it must make progress.
-  assign l3_drop = l3_inval && !l3_at_head && (l3_done || (l3_reason == WAIT_MISS));
+  assign l3_stale = l3_inval && !l3_at_head;
+  assign l3_drop  = l3_stale && (l3_done || (l3_reason == WAIT_MISS));
 
   // Data merge and format
   assign l3_dword = l3_use_fwd ? fwd_result_i.data : l1d_rsp_i.data;
@@ -516,11 +532,14 @@ module hw_lsu_ld_pipe
   end
 
   // A pass that takes no data in L3 either searches the SQ again on its replay or runs at the
-  // ROB head, so the violation search drops it in S3
-  assign l3_take = !l3_drop && (l3_done || (l3_reason == WAIT_MISS));
-
-  assign l3_park_o.valid  = l3_valid_q && !l3_flush && !l3_q.half && !l3_take;
-  assign l3_park_o.lq_ptr = l3_q.lq_ptr;
+  // ROB head, so the violation search drops it in S3. The L1D response term is sent apart,
+  // because the search prepares its request for each outcome and the response only selects.
+  assign l3_take_o.valid    = l3_valid_q && !l3_flush && !l3_q.half;
+  assign l3_take_o.lq_ptr   = l3_q.lq_ptr;
+  assign l3_take_o.take     = !l3_stale && (l3_early_done || (l3_early_reason == WAIT_MISS));
+  assign l3_take_o.take_rsp = !l3_stale && l3_by_l1d && l3_rsp_due_q;
+  assign l3_take_o.rsp      = l1d_rsp_valid_i
+                              && ((l1d_rsp_i.status == L1D_HIT) || (l1d_rsp_i.status == L1D_MISS));
 
   // Split load half, returned to the ordering unit instead of the LQ
   always_comb begin
@@ -611,9 +630,12 @@ module hw_lsu_ld_pipe
 `ifndef SYNTHESIS
   // An older barrier seen in L1 was already seen in L0
   logic l1_behind_barrier;
+  logic l3_took;
 
   assign l1_behind_barrier = barrier_i.valid
                              && (lq_age(l1_q.lq_ptr, lq_head_i) > barrier_age);
+
+  assign l3_took = l3_take_o.take || (l3_take_o.take_rsp && l3_take_o.rsp);
 `endif
 
   `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
@@ -633,9 +655,10 @@ module hw_lsu_ld_pipe
   `HW_ASSERT_NEVER(a_probe_reads, l1d_req_valid_o && l1_q.probe)
   `HW_ASSERT_NEVER(a_translated_half_looks_up, dtlb_req_valid_o && l1_q.half && l1_q.translated)
   `HW_ASSERT(a_half_at_head, half_o.valid |-> (l4_rob_id_q == rob_head_id_i))
-  `HW_ASSERT(a_park_without_data,
-             l3_park_o.valid == (l3_result.valid && !l3_result.done
-                                 && (l3_result.wait_reason != WAIT_MISS)))
+  `HW_ASSERT(a_take_live, l3_take_o.valid == l3_result.valid)
+  `HW_ASSERT(a_take_outcome,
+             l3_take_o.valid |-> (l3_took == (l3_result.done
+                                              || (l3_result.wait_reason == WAIT_MISS))))
   `HW_ASSERT_KNOWN(a_valids_known, {dtlb_req_valid_o, l1d_req_valid_o, l1d_tag_valid_o,
                                     wake_valid_o, wb_valid_o, cancel_valid_o, l4_o.valid})
 
@@ -647,6 +670,7 @@ module hw_lsu_ld_pipe
   `HW_COVER(c_inval_replay, l4_o.valid && (l4_o.wait_reason == WAIT_NONE) && l4_o.wake_now)
   `HW_COVER(c_owed_without_valid, l4_o.owed_set && !l4_o.valid)
   `HW_COVER(c_flushed_cancel, cancel_valid_o && !l4_q.valid)
-  `HW_COVER(c_park_after_inval, l3_park_o.valid && l3_inval && (fwd_result_i.kind != FWD_WAIT))
+  `HW_COVER(c_park_after_inval,
+            l3_take_o.valid && !l3_took && l3_inval && (fwd_result_i.kind != FWD_WAIT))
 
 endmodule

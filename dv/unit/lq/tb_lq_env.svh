@@ -7,6 +7,7 @@ class tb_lq_env;
   virtual tb_lq_if vif;
   mem_model_e      mem_model;
   tb_lq_random     rng;
+  tb_lq_random     take_rng;
   tb_lq_knobs      knobs;
   string           build;
 
@@ -154,6 +155,7 @@ class tb_lq_env;
     this.vif       = vif;
     this.mem_model = mem_model;
     rng            = new(seed);
+    take_rng       = new(seed ^ 32'h0000_7a4e);
     knobs          = new();
     build          = (mem_model == MM_RVTSO) ? "RVTSO" : "RVWMO";
     trace          = $test$plusargs("TRACE");
@@ -408,7 +410,7 @@ class tb_lq_env;
     vif.rd_ptr        = '0;
     vif.l2            = '0;
     vif.l2_wait       = '0;
-    vif.l3_park       = '0;
+    vif.l3_take       = '0;
     vif.l3_fwd        = '0;
     vif.l4            = '0;
     vif.l4_pass       = '0;
@@ -1282,6 +1284,11 @@ class tb_lq_env;
            && ps.rob_id != d_rob_head;
   endfunction
 
+  function automatic logic l3_parks(int p);
+    return vif.l3_take[p].valid
+           && !(vif.l3_take[p].take || (vif.l3_take[p].take_rsp && vif.l3_take[p].rsp));
+  endfunction
+
   function automatic logic pass_live(int p, int s);
     return pipe[p][s].valid && !pipe[p][s].killed;
   endfunction
@@ -1402,13 +1409,20 @@ class tb_lq_env;
                          && pipe[p][2].plan.l2_report && !pipe[p][2].barrier_hit;
       end
 
-      // L3 early park report
-      vif.l3_park[p] = '0;
+      // L3 take report, split at random between its early and response terms
+      vif.l3_take[p]          = '0;
+      vif.l3_take[p].take     = take_rng.chance(50);
+      vif.l3_take[p].take_rsp = take_rng.chance(50);
+      vif.l3_take[p].rsp      = take_rng.chance(50);
       if (pass_live(p, 3)) begin
         outcome(pipe[p][3], done, reason, wake_now);
-        if (!done && reason != WAIT_MISS) begin
-          vif.l3_park[p].valid  = 1'b1;
-          vif.l3_park[p].lq_ptr = pipe[p][3].ptr;
+        vif.l3_take[p].valid  = 1'b1;
+        vif.l3_take[p].lq_ptr = pipe[p][3].ptr;
+        if (done || reason == WAIT_MISS) begin
+          if (!(vif.l3_take[p].take_rsp && vif.l3_take[p].rsp)) vif.l3_take[p].take = 1'b1;
+        end else begin
+          vif.l3_take[p].take = 1'b0;
+          if (vif.l3_take[p].take_rsp) vif.l3_take[p].rsp = 1'b0;
         end
       end
 
@@ -1593,7 +1607,7 @@ class tb_lq_env;
         end
         if (!ent[i].search_finished) continue;
         if (stage == 3) begin
-          if (vif.l3_park[p].valid) continue;
+          if (l3_parks(p)) continue;
           if (pipe[p][3].plan.kind == PLAN_FWD_SQ && sq_holds(pipe[p][3].plan.fwd_sq)
               && sqa(pipe[p][3].plan.fwd_sq) >= sqa(srch.sq_ptr)) must = 1'b0;
         end

@@ -33,7 +33,7 @@ interface tb_lq_if
   lq_barrier_t                        barrier;
   ld_l2_t      [LD_PIPES-1:0]         l2;
   logic        [LD_PIPES-1:0]         l2_wait;
-  ld_park_t    [LD_PIPES-1:0]         l3_park;
+  ld_take_t    [LD_PIPES-1:0]         l3_take;
   fwd_result_t [LD_PIPES-1:0]         l3_fwd;
   ld_l4_t      [LD_PIPES-1:0]         l4;
   logic        [LD_PIPES-1:0]         l4_pass;

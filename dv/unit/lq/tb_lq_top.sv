@@ -46,7 +46,7 @@ module tb_lq_top
       .l2_i           (u_if.l2),
       .l2_half_i      ('0),
       .l2_wait_i      (u_if.l2_wait),
-      .l3_park_i      (u_if.l3_park),
+      .l3_take_i      (u_if.l3_take),
       .l3_fwd_i       (u_if.l3_fwd),
       .l4_i           (u_if.l4),
       .l4_pass_i      (u_if.l4_pass),
