@@ -222,6 +222,32 @@ has been flushed, because the L1D owes the miss data all the same. The
 loaded value is extracted and extended by ``load_format`` in L3 and written
 back from flops in L4.
 
+The violation search needs to know in S3 whether the L3 pass took data, which
+is when the outcome above is done or ``WAIT_MISS`` and no invalidation has
+dropped it (Section 7.2). The load pipe sends this flag on ``l3_take_o``
+(``ld_take_t``) as three terms, and the pass took data when A | (B & R) is
+true. The terms are given in the table below. R is the only term taken from
+the L1D response of the pipe, and A and B come from the pipe's flops, the
+forwarding result, the invalidation input, and the flush and ROB head of the
+cycle. The terms are kept apart because the L1D response arrives at half the
+cycle and the replay request that S3 forms from it must reach the ROB ports
+in the same cycle. An invalidation counts against a pass here when it
+matches the load's line in L2 or L3 and the load is not at the ROB head.
+
+==== ========================= ================================================
+Term Fields of ``ld_take_t``   True when
+==== ========================= ================================================
+A    ``!valid | take``         L3 holds no live load pass (none, killed by the
+                               flush of L3, or a split load half), or one of
+                               rules 1 to 6 gives done or ``WAIT_MISS`` and no
+                               invalidation counts against the pass
+B    ``take_rsp``              none of rules 1 to 6 applies, the L1D response
+                               is due (request sent and not killed in L2) and
+                               no invalidation counts against the pass
+R    ``rsp``                   the L1D response of the pipe is valid with
+                               status ``L1D_HIT`` or ``L1D_MISS``
+==== ========================= ================================================
+
 3.3 Store address pipe
 ----------------------
 
@@ -733,7 +759,7 @@ LQ               oldest matching entry not in never
                  L3, or invalidation squash
                  of Section 9.2
 L2 of pipe *p*   the load in L2 of the pipe   its L3 pass takes no data
-                                              (``l3_park_o``) or forwards
+                                              (``l3_take_o``) or forwards
                                               from a store no older than
                                               every matched store
 L3 of pipe *p*   the LQ entry in L3 of the    its L4 outcome is neither
@@ -779,6 +805,19 @@ head registered in S2. Killed ROB ids are not reused before dispatch resumes,
 and in the cycle after a flush the ROB head does not move past the flush
 point, so that compare still names the same operations when the head
 advances, loads retire and a new flush arrives in the S3 cycle.
+
+The took-data flag of each L2 candidate is A | (B & R) of its pipe's L3 pass
+(Section 3.2), and these two flags are the only inputs of S3 that depend on
+the L1D response. S3 therefore forms its result for each of the four
+combinations of the two flags. For each combination it forms the keep bit of
+every candidate, the winner among the kept candidates by the registered age
+order, and the request with its valid, ROB id, violation kind and training
+indices. The two flags then only select one of the four requests, so the
+L1D response passes through R, the flag and a four-way select on its way to
+``replay_valid_o`` and ``replay_rob_id_o``. The flags of the LQ and L3
+candidates, the forward compare and the flush of the cycle enter every
+combination. The request is the same in every cycle as one formed from the
+two flags directly.
 
 The oldest remaining candidate is shown as the replay
 request in S3, two cycles after the store address is written, so a parking
