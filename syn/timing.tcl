@@ -177,6 +177,11 @@ foreach group $groups {
 puts "\n=== WC input to output paths"
 report_path_list [worst_paths WC max 10 -from [all_inputs] -to [all_outputs]]
 
+# The replay request is decided from the L1D response of its own cycle
+puts "\n=== WC L1D load response to replay request"
+report_path_list [worst_paths WC max 1 -from [get_ports {l1d_ld_rsp_valid_i* l1d_ld_rsp_i*}] \
+  -to [get_ports {replay_valid_o replay_rob_id_o*}]]
+
 # -----------------------------------------------------------------------------
 # Output drivers
 # -----------------------------------------------------------------------------
