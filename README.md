@@ -292,7 +292,8 @@ wires. Later commits changed the RTL in small ways that were not synthesized
 at full size: the merged branches of the split sequencer, the event
 counters' flush rule, the head-busy flag of an SC that fails before its
 request, the SQ search of a load held by a barrier, the widths of the
-retire count ports and assertion lines. The layout runs below took the
+retire count ports, assertion lines and the S3 replay request prepared for
+each outcome of the two L3 loads. The layout runs below took the
 RTL of commit a4e502f at reduced sizes, which has the merged split
 sequencer branches but none of the other changes. `make gls` was run on
 both that netlist and a netlist of the release RTL at the same sizes.
@@ -527,10 +528,15 @@ Each entry below is one known issue, with its reason.
    request outputs, whose path starts at the L1D load response of the same
    cycle, and its detailed router ran out of memory at 23.8 GB. Routing,
    router violations, routed slack at both corners and recovery and removal
-   on the routed reset tree are therefore not shown. The cure left open is
-   in the RTL: the S3 pick of the violation search could prepare its result
-   for each outcome of the two L3 loads, so that the L1D response only
-   selects among them. A further run would use fewer router threads on a
+   on the routed reset tree are therefore not shown. S3 of the violation
+   search now prepares its request for each outcome of the two L3 loads, so
+   that the L1D response only selects among them (*Headway-LSU
+   Microarchitecture Specification*, Section 7.2). Synthesis of the RVWMO
+   build at the layout sizes gives +336.7 ps from the L1D response to the
+   replay request with this RTL, before placement
+   (`make -C syn synth RUN=s3check BUILD=RVWMO` with `LSU_SIZES` set to the
+   layout sizes, where the timing report lists it apart). No layout run has
+   been made with it. A further run would use fewer router threads on a
    machine that runs nothing else.
 4. The design has about 495,000 to 530,000 cells at full size and 135,000 at
    the layout sizes, past the 40,000 cells at which the flow is run at
