@@ -29,6 +29,7 @@ class tb_lq_directed extends tb_lq_tests;
       "barrier_kinds":            barrier_kinds();
       "reset_first_cycle":        reset_first_cycle();
       "violation_parking_loads":  violation_parking_loads();
+      "violation_select":         violation_select();
       "mark_other_page":          mark_other_page();
       default:                    known = 1'b0;
     endcase
@@ -360,6 +361,120 @@ class tb_lq_directed extends tb_lq_tests;
     env.csb_bits[3] = 1'b0;
     release_all();
     env.cycles(4);
+  endtask
+
+  // Loads in L2 and L3 of both pipes and a written-back load match one store
+  // in the same S2 cycle. The took-data flags of the two L2 passes differ,
+  // and each of the five candidates wins in at least one case.
+  typedef enum int {
+    R_L2_0,
+    R_L2_1,
+    R_L3_0,
+    R_L3_1,
+    R_LQ
+  } role_e;
+
+  typedef role_e  role_order_t[5];
+  typedef plan_e  role_plan_t [4];
+
+  task automatic violation_select();
+    select_case("L2 pipe 0 refused, L2 pipe 1 hit", '{R_L2_0, R_L2_1, R_L3_0, R_L3_1, R_LQ},
+                '{PLAN_REFUSE, PLAN_HIT, PLAN_HIT, PLAN_HIT}, R_L2_1);
+    select_case("L2 pipe 1 waits, L2 pipe 0 misses", '{R_L2_1, R_L2_0, R_L3_0, R_L3_1, R_LQ},
+                '{PLAN_MISS, PLAN_WAIT, PLAN_HIT, PLAN_HIT}, R_L2_0);
+    select_case("both L2 loads take data", '{R_L2_1, R_L2_0, R_L3_0, R_L3_1, R_LQ},
+                '{PLAN_HIT, PLAN_MISS, PLAN_HIT, PLAN_HIT}, R_L2_1);
+    select_case("no L2 load takes data", '{R_L2_0, R_L2_1, R_L3_0, R_L3_1, R_LQ},
+                '{PLAN_REFUSE, PLAN_WAIT, PLAN_HIT, PLAN_HIT}, R_L3_0);
+    select_case("no L2 load takes data, L3 pipe 0 refused", '{R_L2_1, R_L2_0, R_L3_0, R_L3_1, R_LQ},
+                '{PLAN_WAIT, PLAN_REFUSE, PLAN_REFUSE, PLAN_HIT}, R_L3_1);
+    select_case("L3 pipe 1 older than L3 pipe 0", '{R_L2_0, R_L2_1, R_L3_1, R_L3_0, R_LQ},
+                '{PLAN_REFUSE, PLAN_WAIT, PLAN_HIT, PLAN_HIT}, R_L3_1);
+    select_case("written-back load after two L2 loads", '{R_L2_0, R_L2_1, R_LQ, R_L3_0, R_L3_1},
+                '{PLAN_WAIT, PLAN_REFUSE, PLAN_HIT, PLAN_HIT}, R_LQ);
+    select_case("written-back load oldest", '{R_LQ, R_L2_0, R_L2_1, R_L3_0, R_L3_1},
+                '{PLAN_HIT, PLAN_REFUSE, PLAN_HIT, PLAN_HIT}, R_LQ);
+    select_case("flush in S3 kills the L2 pipe 1 winner", '{R_L2_0, R_L2_1, R_L3_0, R_L3_1, R_LQ},
+                '{PLAN_REFUSE, PLAN_HIT, PLAN_HIT, PLAN_HIT}, -1, 3, R_L2_1);
+    select_case("flush in S3 behind an L3 load", '{R_L3_0, R_L2_0, R_L2_1, R_L3_1, R_LQ},
+                '{PLAN_REFUSE, PLAN_HIT, PLAN_HIT, PLAN_HIT}, R_L3_0, 3, R_L2_1);
+    select_case("flush in S2 kills the L2 pipe 1 winner", '{R_L2_0, R_L2_1, R_L3_0, R_L3_1, R_LQ},
+                '{PLAN_REFUSE, PLAN_HIT, PLAN_HIT, PLAN_HIT}, -1, 2, R_L2_1);
+    select_case("flush in S2 behind an L3 load", '{R_L3_0, R_L2_0, R_L2_1, R_L3_1, R_LQ},
+                '{PLAN_HIT, PLAN_REFUSE, PLAN_HIT, PLAN_HIT}, R_L3_0, 2, R_L2_0);
+    env.drain(800);
+  endtask
+
+  // Order lists the roles from the oldest load, and how gives the plan of the
+  // four pipe roles. A flush in S2 or S3 (flush_stage) starts at flush_role.
+  task automatic select_case(string what, role_order_t order, role_plan_t how, int winner,
+                             int flush_stage = 0, int flush_role = 0);
+    int     h, s;
+    int     k[5];
+    plan_t  pass_plan[4];
+    role_e  expected;
+    longint t;
+
+    env.quiet();
+    env.squash_flush = 1'b0;
+    env.csb_bits[3]  = 1'b1;
+
+    // The parked load at the head keeps the written-back load from retiring
+    h = add(OP_LOAD, addr(13, 3, 0));
+    s = add(OP_STORE);
+    foreach (order[n]) k[order[n]] = add(OP_LOAD, addr(13, 0, 0));
+    dispatch();
+    issue_wait(h, 0, plan(PLAN_WAIT, WAIT_CSB, '0, 3), ST_PARK);
+    issue_wait(k[R_LQ], 1, plan(PLAN_HIT), ST_DONE);
+
+    foreach (how[r]) begin
+      pass_plan[r] = (how[r] == PLAN_WAIT) ? plan(PLAN_WAIT, WAIT_DATA, sqp(s)) : plan(how[r]);
+    end
+    issue_pair(k[R_L3_0], pass_plan[R_L3_0], k[R_L3_1], pass_plan[R_L3_1]);
+    issue_pair(k[R_L2_0], pass_plan[R_L2_0], k[R_L2_1], pass_plan[R_L2_1]);
+    resolve(0, s, dw(k[R_LQ]));
+    t = env.cycle;
+
+    env.step();
+    if (flush_stage == 2) begin
+      env.flush_req    = 1'b1;
+      env.flush_req_id = rob(k[flush_role]);
+    end
+    env.step();
+    if (flush_stage == 3) begin
+      env.flush_req    = 1'b1;
+      env.flush_req_id = rob(k[flush_role]);
+    end
+    env.cycles(3);
+
+    if (winner < 0) begin
+      check(squashes(t + 2, t + 2) == 0, $sformatf("%s: replay request not expected", what));
+    end else begin
+      expected = role_e'(winner);
+      check(squashes(t + 2, t + 2) == 1 && squashes_of(rob(k[winner]), t + 2, t + 2) == 1,
+            $sformatf("%s: %s not reported", what, expected.name()));
+    end
+    flush_from(s);
+    env.csb_bits[3] = 1'b0;
+    release_all();
+    env.cycles(4);
+  endtask
+
+  // Issue two loads to the two pipes in the same cycle
+  task automatic issue_pair(int k0, plan_t how0, int k1, plan_t how1);
+    longint l0 [LD_PIPES];
+
+    env.forced[idx(k0)].push_back(how0);
+    env.forced[idx(k1)].push_back(how1);
+    env.issue_req[0].push_back(ptr(k0));
+    env.issue_req[1].push_back(ptr(k1));
+    l0 = '{-1, -1};
+    for (int n = 0; n < 20 && (l0[0] < 0 || l0[1] < 0); n++) begin
+      env.step();
+      if (env.pipe[0][0].valid && env.pipe[0][0].ptr == ptr(k0)) l0[0] = env.cycle - 1;
+      if (env.pipe[1][0].valid && env.pipe[1][0].ptr == ptr(k1)) l0[1] = env.cycle - 1;
+    end
+    check(l0[0] >= 0 && l0[0] == l0[1], $sformatf("operations %0d and %0d not issued together", k0, k1));
   endtask
 
   // A flush in the S3 cycle that kills the violator leaves no request
