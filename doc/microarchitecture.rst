@@ -232,15 +232,16 @@ forwarding result, the invalidation input, and the flush and ROB head of the
 cycle. The terms are kept apart because the L1D response arrives at half the
 cycle and the replay request that S3 forms from it must reach the ROB ports
 in the same cycle. An invalidation counts against a pass here when it
-matches the load's line in L2 or L3 and the load is not at the ROB head.
+matches the load's line in L2 or L3 and the load is not at the ROB head in
+its L3 cycle.
 
 ==== ========================= ================================================
 Term Fields of ``ld_take_t``   True when
 ==== ========================= ================================================
 A    ``!valid | take``         L3 holds no live load pass (none, killed by the
-                               flush of L3, or a split load half), or one of
-                               rules 1 to 6 gives done or ``WAIT_MISS`` and no
-                               invalidation counts against the pass
+                               flush of L3, or a split load half), or rule 6
+                               chooses the outcome and no invalidation counts
+                               against the pass
 B    ``take_rsp``              none of rules 1 to 6 applies, the L1D response
                                is due (request sent and not killed in L2) and
                                no invalidation counts against the pass
