@@ -17,7 +17,9 @@ cases numbered from CSB-1 on. The review of the change that
 takes the ROB ports off the S2 pick of the violation search, and in the RVTSO
 build picks the four oldest LQ entries apart, found the cases numbered from
 S2-1 on. The review of the RTL before release found the cases numbered from
-RR-1 on. A killed load reported as the violator, a killed LQ candidate beside
+RR-1 on. The review of the change that forms the S3 replay request for each
+outcome of the two L3 load passes, and lets their took-data flags only
+select, found the cases numbered from S3-1 on. A killed load reported as the violator, a killed LQ candidate beside
 an older spared load in L2, L3 or L4 or in the LQ, and a flush in S2 followed
 by a flush in S3 found no fault and are run by ``dv test s2_flush_pick``. The
 RVTSO window with fewer than four valid entries, with a retire count of four,
@@ -573,3 +575,69 @@ those of the *Headway-LSU Microarchitecture Specification*.
        fired. No other test names one. The test runs on RVTSO only,
        because on RVWMO the case cannot be reached (S2-4).
      - ``dv test replay_retire_broken``
+   * - S3-1
+     - No test reached the cases that the four prepared requests add. Two
+       L2 candidates with different took-data flags in one S3 cycle, and an
+       L2 or L3 candidate that wins because an older L2 candidate took no
+       data, were counted on RVWMO with a copy of the RTL that counts them.
+       They occurred in none of ``lq/violation_oldest``,
+       ``lq/violation_in_flight``, ``lq/violation_parking_loads``,
+       ``lq/random_traffic``, ``lq/random_flush``, ``squash_random``,
+       ``squash_forward``, ``random_mix``, ``corner_same_cycle_resolve``
+       and ``target3_store_sets``. Only the LQ candidate was seen to win
+       past a dropped L2 candidate, once, in ``lq/violation_parking_loads``.
+     - Low
+     - The LQ unit test ``lq/violation_select`` sends loads through L2 and L3
+       of both pipes beside a written-back load, all matching one store in
+       the same cycle, with hits, misses, refusals and data waits in the L2
+       passes. Each of the five candidates wins in at least one case, every
+       select value is used, and a flush in S2 or S3 kills an L2 candidate
+       in four cases. It passes on both builds. No RTL change.
+     - ``dv test lq/violation_select``
+   * - S3-2
+     - The load pipe assertion ``a_take_live`` compares ``l3_take_o.valid``
+       with ``l3_result.valid``, which are the same expression, so it can
+       never fail. The split of the flag is checked by ``a_take_outcome``
+       alone, which fails in ``model_inval_l4`` when the invalidation term
+       is left out of ``take_rsp``.
+     - Low
+     - Not made, because it is an RTL change. ``a_take_live`` is to be
+       removed, or ``l3_take_o.valid`` is to be assigned from
+       ``l3_result.valid`` and the assertion removed.
+     - ``dv test model_inval_l4`` for ``a_take_outcome``
+   * - S3-3
+     - Term A of the took-data table in Section 3.2 held when one of rules 1
+       to 6 gives done or ``WAIT_MISS``. Read as written, a load younger
+       than the barrier whose forwarding result is ``FWD_DATA`` meets rule
+       6, while the pipe takes rule 4 first and parks it with
+       ``WAIT_BARRIER`` with ``take`` low. Rules 1 to 5 never give done or
+       ``WAIT_MISS``, because the forwarding unit has no ``WAIT_MISS``
+       reason, so the ``WAIT_MISS`` compare in ``take`` is never true.
+     - Low
+     - Row A now reads that rule 6 chooses the outcome. The ``WAIT_MISS``
+       compare in ``take`` can be removed with no change in function, which
+       is left to the RTL owner. Section 3.2.
+     - None, wording only
+   * - S3-4
+     - Section 3.2 said that an invalidation counts against a pass when it
+       matches in L2 or L3 and the load is not at the ROB head, without
+       naming the cycle of the head compare. A load in L2 whose line is
+       invalidated while the older operation at the ROB head retires is the
+       head in L3. The pipe compares the head in L3 only (``l3_at_head``),
+       so the pass keeps its data, while the sentence can be read to drop
+       it.
+     - Low
+     - The sentence now names the load's L3 cycle for the head compare.
+       Section 3.2.
+     - None, wording only
+   * - S3-5
+     - ``keep`` and ``win`` of the violation search are now read only by
+       assertions and cover points, yet they are formed beside the request
+       logic outside the ``ifndef SYNTHESIS`` block, unlike the other
+       assertion helpers of the module and ``l3_took`` of the load pipe.
+     - Low
+     - Not made, because it is an RTL change. Their declarations and their
+       assignments from ``keep_by`` and ``win_by`` are to move into the
+       ``ifndef SYNTHESIS`` block of the assertions, together with the
+       coverage exclusion of the assertion helper branch whose line moves.
+     - None, style only
