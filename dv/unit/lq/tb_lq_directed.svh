@@ -363,9 +363,7 @@ class tb_lq_directed extends tb_lq_tests;
     env.cycles(4);
   endtask
 
-  // Loads in L2 and L3 of both pipes and a written-back load match one store
-  // in the same S2 cycle. The took-data flags of the two L2 passes differ,
-  // and each of the five candidates wins in at least one case.
+  // Candidate roles
   typedef enum int {
     R_L2_0,
     R_L2_1,
@@ -377,6 +375,9 @@ class tb_lq_directed extends tb_lq_tests;
   typedef role_e  role_order_t[5];
   typedef plan_e  role_plan_t [4];
 
+  // Loads in L2 and L3 of both pipes and a written-back load match one store
+  // in the same S2 cycle. The took-data flags of the two L2 passes differ in
+  // most cases, and each of the five candidates wins in at least one.
   task automatic violation_select();
     select_case("L2 pipe 0 refused, L2 pipe 1 hit", '{R_L2_0, R_L2_1, R_L3_0, R_L3_1, R_LQ},
                 '{PLAN_REFUSE, PLAN_HIT, PLAN_HIT, PLAN_HIT}, R_L2_1);
