@@ -538,8 +538,6 @@ module hw_lsu_lq_search
   logic       [OUTCOMES-1:0][CANDS-1:0] keep_by;
   logic       [OUTCOMES-1:0][CANDS-1:0] win_by;
   lq_squash_t [OUTCOMES-1:0]            squash_by;
-  logic       [   CANDS-1:0]            keep;
-  logic       [   CANDS-1:0]            win;
 
   // The L1D response reaches an L2 candidate's flag only through the rsp term
   always_comb begin
@@ -641,21 +639,25 @@ module hw_lsu_lq_search
   // The L1D responses only select
   assign l3_took  = took_data[LD_PIPES:1];
   assign squash_o = squash_by[l3_took];
-  assign keep     = keep_by[l3_took];
-  assign win      = win_by[l3_took];
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  entry_vec_t flush_hit;
-  entry_vec_t eligible;
-  logic       older_eligible;
-  logic       prev_flush_q;
-  rob_id_t    prev_flush_id_q;
-  rob_id_t    prev_head_id_q;
-  logic       squash_killed;
+  logic       [CANDS-1:0] keep;
+  logic       [CANDS-1:0] win;
+  entry_vec_t             flush_hit;
+  entry_vec_t             eligible;
+  logic                   older_eligible;
+  logic                   prev_flush_q;
+  rob_id_t                prev_flush_id_q;
+  rob_id_t                prev_head_id_q;
+  logic                   squash_killed;
+
+  // Keep and win of the outcome that the L1D responses selected
+  assign keep = keep_by[l3_took];
+  assign win  = win_by[l3_took];
 
   // Entries killed by the flush of this cycle, and the candidates that the
   // S2 pick may choose

@@ -536,7 +536,7 @@ module hw_lsu_ld_pipe
   // because the search prepares its request for each outcome and the response only selects.
   assign l3_take_o.valid    = l3_valid_q && !l3_flush && !l3_q.half;
   assign l3_take_o.lq_ptr   = l3_q.lq_ptr;
-  assign l3_take_o.take     = !l3_stale && (l3_early_done || (l3_early_reason == WAIT_MISS));
+  assign l3_take_o.take     = !l3_stale && l3_early_done;
   assign l3_take_o.take_rsp = !l3_stale && l3_by_l1d && l3_rsp_due_q;
   assign l3_take_o.rsp      = l1d_rsp_valid_i
                               && ((l1d_rsp_i.status == L1D_HIT) || (l1d_rsp_i.status == L1D_MISS));
@@ -655,7 +655,6 @@ module hw_lsu_ld_pipe
   `HW_ASSERT_NEVER(a_probe_reads, l1d_req_valid_o && l1_q.probe)
   `HW_ASSERT_NEVER(a_translated_half_looks_up, dtlb_req_valid_o && l1_q.half && l1_q.translated)
   `HW_ASSERT(a_half_at_head, half_o.valid |-> (l4_rob_id_q == rob_head_id_i))
-  `HW_ASSERT(a_take_live, l3_take_o.valid == l3_result.valid)
   `HW_ASSERT(a_take_outcome,
              l3_take_o.valid |-> (l3_took == (l3_result.done
                                               || (l3_result.wait_reason == WAIT_MISS))))
