@@ -601,9 +601,7 @@ those of the *Headway-LSU Microarchitecture Specification*.
        alone, which fails in ``model_inval_l4`` when the invalidation term
        is left out of ``take_rsp``.
      - Low
-     - Not made, because it is an RTL change. ``a_take_live`` is to be
-       removed, or ``l3_take_o.valid`` is to be assigned from
-       ``l3_result.valid`` and the assertion removed.
+     - ``a_take_live`` is removed.
      - ``dv test model_inval_l4`` for ``a_take_outcome``
    * - S3-3
      - Term A of the took-data table in Section 3.2 held when one of rules 1
@@ -614,10 +612,9 @@ those of the *Headway-LSU Microarchitecture Specification*.
        ``WAIT_MISS``, because the forwarding unit has no ``WAIT_MISS``
        reason, so the ``WAIT_MISS`` compare in ``take`` is never true.
      - Low
-     - Row A now reads that rule 6 chooses the outcome. The ``WAIT_MISS``
-       compare in ``take`` can be removed with no change in function, which
-       is left to the RTL owner. Section 3.2.
-     - None, wording only
+     - Row A now reads that rule 6 chooses the outcome, and ``take`` no
+       longer compares the reason with ``WAIT_MISS``. Section 3.2.
+     - ``dv test squash_random``, ``dv test model_inval_l4``
    * - S3-4
      - Section 3.2 said that an invalidation counts against a pass when it
        matches in L2 or L3 and the load is not at the ROB head, without
@@ -636,8 +633,6 @@ those of the *Headway-LSU Microarchitecture Specification*.
        logic outside the ``ifndef SYNTHESIS`` block, unlike the other
        assertion helpers of the module and ``l3_took`` of the load pipe.
      - Low
-     - Not made, because it is an RTL change. Their declarations and their
-       assignments from ``keep_by`` and ``win_by`` are to move into the
-       ``ifndef SYNTHESIS`` block of the assertions, together with the
-       coverage exclusion of the assertion helper branch whose line moves.
+     - Both are declared and selected from ``keep_by`` and ``win_by`` in
+       the ``ifndef SYNTHESIS`` block of the assertions.
      - None, style only
