@@ -34,6 +34,11 @@ class tb_cfg;
   int unsigned replay_delay_max   = 3;
   int unsigned branch_delay_max   = 20;
 
+  // Share of retirement decisions that also plan operations not yet
+  // complete, each retired only in the cycle its writeback or completion is
+  // shown. The plusarg RETIRE_AT_COMPLETION sets it for any test.
+  int unsigned retire_at_completion = 0;
+
   // Retires a load in the cycle of its replay request, which the interface
   // forbids. Only the negative test of that rule sets it.
   bit          retire_named       = 0;

@@ -254,7 +254,7 @@ class tb_env;
   // top level
   function tb_drive_t applied(tb_drive_t d, tb_sample_t s);
     if (s.head_busy && d.flush_rob_id == d.rob_head_id) d.flush_valid = 1'b0;
-    return tb_hold_named(d, rob.plan_cur, s.replay_valid, s.replay_rob_id);
+    return tb_retire_counts(d, rob.plan_cur, s);
   endfunction
 
   function void step(tb_sample_t s, logic rst_n, output tb_drive_t next);
@@ -336,6 +336,10 @@ class tb_env;
             l1d.invalidations,
             l1d.atomics
             ));
+    if (cfg.retire_at_completion != 0) begin
+      tb_info($sformatf("%0d operations retired in the cycle of their completion",
+                        rob.retired_at_completion));
+    end
     tb_info($sformatf("%0d L1D writes checked for store order", ref_model.order_checks));
     tb_info($sformatf(
             "DTLB: %0d misses, %0d refills; wakeups %0d, consumer replays %0d; SC %0d ok %0d failed",

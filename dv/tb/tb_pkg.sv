@@ -93,26 +93,63 @@ package tb_pkg;
     xdata_t                     reg_rsp_rdata;
   } tb_sample_t;
 
-  // Loads that the ROB means to retire in a cycle, oldest first, each with
-  // the number of SQ-holding operations retired ahead of it. A plan with
-  // retire_named set breaks the ROB rule on purpose, for a negative test.
+  // Operations that the ROB means to retire in a cycle, oldest first. An
+  // open operation was not complete when the plan was made. It is a store,
+  // retired only when its completion is shown in the cycle of the plan, or a
+  // load that does not cross a doubleword, retired only when its writeback
+  // is shown on the late port (miss data). A plan with retire_named set
+  // breaks the ROB rule on purpose, for a negative test.
+  localparam int unsigned RETIRE_OPS = 8;
+
   typedef struct packed {
-    logic                        retire_named;
-    rob_id_t [LD_RETIRE_W-1:0]   ld_rob_id;
-    logic [LD_RETIRE_W-1:0][1:0] st_before;
+    logic                           retire_named;
+    logic [3:0]                     ops;
+    rob_id_t [RETIRE_OPS-1:0]       rob_id;
+    logic [RETIRE_OPS-1:0]          holds_lq;
+    logic [RETIRE_OPS-1:0]          holds_sq;
+    logic [RETIRE_OPS-1:0]          open;
   } tb_retire_plan_t;
 
-  // Retirement stops short of a load named by the replay request of the
-  // same cycle, so the retire counts follow the request combinationally
-  function automatic tb_drive_t tb_hold_named(tb_drive_t d, tb_retire_plan_t plan,
-                                              logic replay_valid, rob_id_t replay_rob_id);
-    if (plan.retire_named) return d;
-    for (int k = LD_RETIRE_W - 1; k >= 0; k--) begin
-      if (replay_valid && k < int'(d.ld_retire_cnt) && plan.ld_rob_id[k] == replay_rob_id) begin
-        d.ld_retire_cnt = 3'(k);
-        d.st_retire_cnt = plan.st_before[k];
+  function automatic logic tb_late_shown(rob_id_t id, tb_sample_t s);
+    return s.late_wb_valid && s.late_wb.rob_id == id;
+  endfunction
+
+  function automatic logic tb_store_shown(rob_id_t id, tb_sample_t s);
+    logic shown;
+    shown = 1'b0;
+    for (int k = 0; k < CMPL_PORTS; k++) begin
+      if (s.st_cmpl_valid[k] && s.st_cmpl_rob_id[k] == id) shown = 1'b1;
+    end
+    return shown;
+  endfunction
+
+  // Retirement stops at the first open operation that shows no completion in
+  // the cycle, and short of a load named by the replay request of the cycle,
+  // so the retire counts follow the LSU outputs combinationally
+  function automatic tb_drive_t tb_retire_counts(tb_drive_t d, tb_retire_plan_t plan,
+                                                 tb_sample_t s);
+    int unsigned loads;
+    int unsigned stores;
+    bit          stopped;
+    loads   = 0;
+    stores  = 0;
+    stopped = 1'b0;
+    for (int k = 0; k < RETIRE_OPS; k++) begin
+      if (k >= int'(plan.ops)) stopped = 1'b1;
+      if (plan.open[k] && !(plan.holds_lq[k] ? tb_late_shown(plan.rob_id[k], s)
+                                             : tb_store_shown(plan.rob_id[k], s))) begin
+        stopped = 1'b1;
+      end
+      if (!plan.retire_named && s.replay_valid && plan.rob_id[k] == s.replay_rob_id) begin
+        stopped = 1'b1;
+      end
+      if (!stopped) begin
+        loads += int'(plan.holds_lq[k]);
+        stores += int'(plan.holds_sq[k]);
       end
     end
+    d.ld_retire_cnt = 3'(loads);
+    d.st_retire_cnt = 2'(stores);
     return d;
   endfunction
 

@@ -57,11 +57,13 @@ class tb_rob;
   int unsigned         flush_count       [5];
   int unsigned         replay_requests;
   int unsigned         held_retires;
+  int unsigned         retired_at_completion;
   int unsigned         traps;
   int unsigned         writebacks;
   int unsigned         store_completions;
   exc_cause_e          trap_log          [$];
   rob_id_t             written_back      [$];
+  tb_rob_entry_t       retired_now       [$];
   rob_id_t             replay_log        [$];
   rob_id_t             named_plan_ids    [$];
   longint              named_plan_cycles [$];
@@ -333,25 +335,43 @@ class tb_rob;
     end
   endfunction
 
-  // The named load and everything younger stay, and the counts that reached
-  // the LSU are checked against what is left in apply_retire. Every request
-  // that names a load of the cycle's retirement is logged with its cycle.
-  function void hold_named(rob_id_t id);
-    int idx;
-    idx = find(id);
-    if (idx < 0) begin
-      tb_error($sformatf("replay request names rob %0d, which is not in flight", id));
-      return;
+  // Retirement takes the planned operations that are complete after this
+  // cycle's writebacks and completions, and stops short of the load named by
+  // the replay request. The counts that reached the LSU are checked against
+  // it in apply_retire. Every request that names a load that would otherwise
+  // retire is logged with its cycle.
+  function void settle_retire(tb_sample_t s);
+    int unsigned count;
+    if (s.replay_valid && find(s.replay_rob_id) < 0) begin
+      tb_error($sformatf("replay request names rob %0d, which is not in flight", s.replay_rob_id));
     end
-    if (idx < int'(retire_cur)) begin
-      named_plan_ids.push_back(id);
-      named_plan_cycles.push_back(tb_cycle);
+    count = 0;
+    while (count < retire_cur && q[count].completed && !q[count].exc &&
+           (!plan_cur.open[count] || completed_on_time(q[count], s))) begin
+      if (s.replay_valid && q[count].rob_id == s.replay_rob_id) begin
+        named_plan_ids.push_back(s.replay_rob_id);
+        named_plan_cycles.push_back(tb_cycle);
+        if (!plan_cur.retire_named) begin
+          if (tb_trace) $display("TRACE %0d: retirement held at %s", tb_cycle, describe(count));
+          held_retires++;
+          break;
+        end
+      end
+      if (plan_cur.open[count]) begin
+        if (tb_trace) $display("TRACE %0d: retired at completion %s", tb_cycle, describe(count));
+        retired_at_completion++;
+      end
+      count++;
     end
-    if (idx < int'(retire_cur) && !plan_cur.retire_named) begin
-      if (tb_trace) $display("TRACE %0d: retirement held at %s", tb_cycle, describe(idx));
-      retire_cur = idx;
-      held_retires++;
+    retire_cur = count;
+  endfunction
+
+  // Whether the plan of this cycle holds an operation
+  function bit planned(rob_id_t id);
+    for (int k = 0; k < int'(plan_cur.ops); k++) begin
+      if (plan_cur.rob_id[k] == id) return 1;
     end
+    return 0;
   endfunction
 
   function void apply_retire(logic [2:0] ld_count, logic [1:0] st_count);
@@ -359,10 +379,12 @@ class tb_rob;
     int unsigned stores;
     loads  = 0;
     stores = 0;
+    retired_now.delete();
     for (int unsigned i = 0; i < retire_cur; i++) begin
       tb_rob_entry_t e;
       e = q.pop_front();
       head_id++;
+      retired_now.push_back(e);
       if (holds_lq(e)) begin
         if (heads_known && e.lq_ptr != exp_lq_head) begin
           tb_error($sformatf(
@@ -469,7 +491,7 @@ class tb_rob;
     end
     if (s.head_cmpl_valid) head_complete(s.head_cmpl, d.rob_head_id);
     check_barriers();
-    if (s.replay_valid) hold_named(s.replay_rob_id);
+    settle_retire(s);
     apply_retire(d.ld_retire_cnt, d.st_retire_cnt);
     if (d.flush_valid) begin
       if (d.flush_rob_id == d.rob_head_id) ref_model.head_flushed();
@@ -495,6 +517,20 @@ class tb_rob;
       best      = idx;
       best_kind = kind;
     end
+  endfunction
+
+  // The LSU marks an LQ entry finished one cycle after its pipe writeback,
+  // its ordering unit result or its head completion is shown, so only a store
+  // completion and the miss data of a load that does not cross a doubleword
+  // may be counted in their own cycle
+  function bit open_allowed(tb_rob_entry_t e);
+    if (e.phantom) return 0;
+    if (e.op.op == OP_STORE) return 1;
+    return e.op.op == OP_LOAD && int'(e.op.va[2:0]) + tb_bytes(e.op.size) <= 8;
+  endfunction
+
+  function bit completed_on_time(tb_rob_entry_t e, tb_sample_t s);
+    return (e.op.op == OP_STORE) ? tb_store_shown(e.rob_id, s) : tb_late_shown(e.rob_id, s);
   endfunction
 
   function void decide();
@@ -558,23 +594,28 @@ class tb_rob;
       flush_next_kind = FLUSH_NUKE;
     end
 
-    // Retire completed operations older than the flush point
-    limit           = (wanted >= 0) ? wanted : q.size();
-    loads           = 0;
-    stores          = 0;
-    retire_next     = 0;
-    plan_next       = '0;
+    // Retire completed operations older than the flush point, and on some
+    // decisions also operations that may complete in the next cycle
+    limit       = (wanted >= 0) ? wanted : q.size();
+    loads       = 0;
+    stores      = 0;
+    retire_next = 0;
+    plan_next   = '0;
     if (!rng.chance(cfg.retire_stall_pct)) begin
-      for (int i = 0; i < limit && retire_next < 8; i++) begin
+      bit take_open;
+      // No draw without the setting, so that other runs keep their stimulus
+      take_open = cfg.retire_at_completion != 0 && rng.chance(cfg.retire_at_completion);
+      for (int i = 0; i < limit && retire_next < RETIRE_OPS; i++) begin
         tb_rob_entry_t e;
         e = q[i];
-        if (!e.completed || e.replay_pending || e.wrong_path || e.exc) break;
+        if (e.replay_pending || e.wrong_path || e.exc) break;
+        if (!e.completed && !(take_open && open_allowed(e))) break;
         if (holds_lq(e) && loads == LD_RETIRE_W) break;
         if (holds_sq(e) && stores == ST_RETIRE_W) break;
-        if (holds_lq(e)) begin
-          plan_next.ld_rob_id[loads] = e.rob_id;
-          plan_next.st_before[loads] = 2'(stores);
-        end
+        plan_next.rob_id[retire_next]   = e.rob_id;
+        plan_next.holds_lq[retire_next] = holds_lq(e);
+        plan_next.holds_sq[retire_next] = holds_sq(e);
+        plan_next.open[retire_next]     = !e.completed;
         if (holds_lq(e)) loads++;
         if (holds_sq(e)) stores++;
         retire_next++;
@@ -582,6 +623,7 @@ class tb_rob;
     end
     ld_retire_next         = 3'(loads);
     st_retire_next         = 2'(stores);
+    plan_next.ops          = 4'(retire_next);
     plan_next.retire_named = cfg.retire_named;
   endfunction
 

@@ -35,8 +35,9 @@ module tb_top
   // The ROB holds back a flush of its head while head_busy_o is high
   assign flush_valid = drive.flush_valid && !(sample.head_busy && drive.flush_rob_id == drive.rob_head_id);
 
-  // The ROB holds back a load named by the replay request of this cycle
-  assign rob_drive = tb_hold_named(drive, retire_plan, sample.replay_valid, sample.replay_rob_id);
+  // The ROB counts the completions of this cycle and holds back a load named
+  // by the replay request of this cycle
+  assign rob_drive = tb_retire_counts(drive, retire_plan, sample);
 
   // The gate-level netlist has its memory model fixed by synthesis
 `ifdef HW_LSU_GLS

@@ -431,10 +431,34 @@ class tb_review_tests extends tb_test_base;
     return tb_extend(raw, e.op.size, (e.op.op == OP_LR) ? 1'b0 : e.op.is_unsigned);
   endfunction
 
+  function void note_writeback(tb_review_watch w, xdata_t data);
+    w.written  = 1'b1;
+    w.got      = data;
+    w.wb_cycle = tb_cycle;
+    if (w.instances == 0) begin
+      w.first_got      = w.got;
+      w.first_wb_cycle = tb_cycle;
+    end
+    w.instances++;
+  endfunction
+
   function void track(tb_review_watch w);
     int idx;
     idx = env.rob.find_prog(w.prog);
-    if (idx < 0) return;
+
+    // An operation retired in the cycle of its writeback was never seen
+    // written back in the queue
+    if (idx < 0) begin
+      foreach (env.rob.retired_now[i]) begin
+        if (!w.retired && w.dispatched && env.rob.retired_now[i].prog_idx == w.prog &&
+            !env.rob.retired_now[i].wrong_path) begin
+          if (!w.written) note_writeback(w, env.rob.retired_now[i].wb_data);
+          w.retired = 1'b1;
+          w.value   = w.got;
+        end
+      end
+      return;
+    end
 
     // A load that the ROB held back at the edge for a replay request is
     // still in the queue past the retire count
@@ -456,16 +480,7 @@ class tb_review_tests extends tb_test_base;
       w.first_issue = env.sched.issue_cycle[w.first_rob_id];
     end
     if (w.written && env.rob.q[idx].wb_count == 0) w.written = 1'b0;
-    if (!w.written && env.rob.q[idx].wb_count > 0) begin
-      w.written  = 1'b1;
-      w.got      = env.rob.q[idx].wb_data;
-      w.wb_cycle = tb_cycle;
-      if (w.instances == 0) begin
-        w.first_got      = w.got;
-        w.first_wb_cycle = tb_cycle;
-      end
-      w.instances++;
-    end
+    if (!w.written && env.rob.q[idx].wb_count > 0) note_writeback(w, env.rob.q[idx].wb_data);
     if (w.written && w.normalize) env.rob.q[idx].wb_data = arch_value(idx);
     if (w.written && idx < int'(env.rob.retire_cur)) begin
       w.retired = 1'b1;

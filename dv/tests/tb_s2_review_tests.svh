@@ -331,10 +331,7 @@ class tb_s2_review_tests extends tb_review_tests;
       end
 
       // The ROB means to retire the expected load in t + 1, unless it is named
-      planned = 1'b0;
-      for (int k = 0; k < int'(env.rob.ld_retire_next); k++) begin
-        if (expected >= 0 && env.rob.plan_cur.ld_rob_id[k] == expected_id) planned = 1'b1;
-      end
+      planned = expected >= 0 && env.rob.planned(expected_id);
       if (cases[c].write && !planned) begin
         tb_error($sformatf("%s: load X is not retired in cycle %0d, case not exercised", what,
                            t + 1));

@@ -17,6 +17,7 @@ class tb_test_base;
     this.mem_model = mem_model;
     cfg            = new();
     cfg.mem_model  = mem_model;
+    void'($value$plusargs("RETIRE_AT_COMPLETION=%d", cfg.retire_at_completion));
   endfunction
 
   function string build_name();

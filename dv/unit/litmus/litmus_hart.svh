@@ -404,14 +404,13 @@ class litmus_hart;
     retire_next = 0;
     plan_next   = '0;
     if (!rng.chance(retire_stall_pct)) begin
-      for (int i = 0; i < limit; i++) begin
+      for (int i = 0; i < limit && retire_next < RETIRE_OPS; i++) begin
         if (!q[i].completed || q[i].replay_pending) break;
         if (holds_lq(q[i]) && loads == LD_RETIRE_W) break;
         if (holds_sq(q[i]) && stores == ST_RETIRE_W) break;
-        if (holds_lq(q[i])) begin
-          plan_next.ld_rob_id[loads] = q[i].rob_id;
-          plan_next.st_before[loads] = 2'(stores);
-        end
+        plan_next.rob_id[retire_next]   = q[i].rob_id;
+        plan_next.holds_lq[retire_next] = holds_lq(q[i]);
+        plan_next.holds_sq[retire_next] = holds_sq(q[i]);
         if (holds_lq(q[i])) loads++;
         if (holds_sq(q[i])) stores++;
         retire_next++;
@@ -419,6 +418,7 @@ class litmus_hart;
     end
     ld_retire_next = 3'(loads);
     st_retire_next = 2'(stores);
+    plan_next.ops  = 4'(retire_next);
   endfunction
 
   function entry_t new_entry(int prog_idx, rob_id_t rid);

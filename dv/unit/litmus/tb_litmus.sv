@@ -39,8 +39,7 @@ module tb_litmus
         !(sample[h].head_busy && drive[h].flush_rob_id == drive[h].rob_head_id);
 
     // The ROB holds back a load named by the replay request of this cycle
-    assign rob_drive[h] = tb_hold_named(drive[h], retire_plan[h], sample[h].replay_valid,
-                                        sample[h].replay_rob_id);
+    assign rob_drive[h] = tb_retire_counts(drive[h], retire_plan[h], sample[h]);
 
     hw_lsu #(
         .MemModel(MemModel)
