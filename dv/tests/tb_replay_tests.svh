@@ -36,9 +36,13 @@ class tb_replay_tests extends tb_review_tests;
   // RVTSO: X is a load of another doubleword that has written back, and
   // retirement is held until the invalidation, which names Y at once.
   // RVWMO: X reads D after the invalidation, so Y and W are marked and the
-  // late result of X makes Y a squash candidate. In even rounds X is an LR
-  // whose atomic request the L1D holds off, so that its L2 pass comes before
-  // the marks. In odd rounds X is a load whose miss data the L1D holds back.
+  // late result of X makes Y a squash candidate. X is a load whose miss data
+  // the L1D holds back, and the ROB retires it in the cycle of its late
+  // writeback, which is the cycle of the request. In even rounds of the
+  // positive test X is an LR whose atomic request the L1D holds off, so that
+  // its L2 pass comes before the marks. An LR result is counted only from the
+  // cycle after its writeback, so these rounds check the request and the
+  // flush without the coincidence.
   //
   // The request must name Y in a cycle in which the ROB meant to retire Y, Y
   // must stay, the flush must start at Y, and Y and W must return the new
@@ -64,6 +68,7 @@ class tb_replay_tests extends tb_review_tests;
     vaddr_t      d_va    [Rounds];
     int unsigned reached;
     directed_cfg();
+    if (mem_model == MM_RVWMO) cfg.retire_at_completion = 100;
     if (broken) begin
       cfg.retire_named  = 1'b1;
       tb_expected_check = "a_named_not_retired";
@@ -74,7 +79,7 @@ class tb_replay_tests extends tb_review_tests;
       vaddr_t line;
       line    = env.prog.page_va(1) + vaddr_t'(r * 64);
       d_va[r] = line + 64'd16;
-      x_lr[r] = mem_model == MM_RVWMO && r % 2 == 0;
+      x_lr[r] = mem_model == MM_RVWMO && !broken && r % 2 == 0;
       if (x_lr[r]) begin
         env.prog.add_lr(d_va[r], SIZE_D);
         x_prog[r] = env.prog.ops.size() - 1;
@@ -205,6 +210,11 @@ class tb_replay_tests extends tb_review_tests;
               what, y_id, request, planned, x.first_wb_cycle));
       if (request < 0) begin
         tb_error($sformatf("%s: no replay request for Y", what));
+      end else if (x_lr[r]) begin
+        if (planned == request) begin
+          tb_error($sformatf("%s: the ROB meant to retire the LR in the cycle of its writeback",
+                             what));
+        end
       end else if (planned != request) begin
         tb_error($sformatf(
                  "%s: the ROB did not mean to retire Y in the request cycle %0d (X wrote back in cycle %0d), case not exercised",

@@ -71,11 +71,11 @@ class tb_trace_tests extends tb_review_tests;
   // Checks against the trace
   // ===========================================================================
 
-  // Entries below retire_cur retire at the next edge, with their final value
+  // Entries that retired at the last edge, with their final value
   function void check_retiring();
-    for (int i = 0; i < int'(env.rob.retire_cur) && i < env.rob.q.size(); i++) begin
+    foreach (env.rob.retired_now[i]) begin
       tb_rob_entry_t e;
-      e = env.rob.q[i];
+      e = env.rob.retired_now[i];
       if (e.phantom || e.wrong_path || e.prog_idx < 0 || checked.exists(e.prog_idx)) continue;
       checked[e.prog_idx] = 1'b1;
       if (!trace.records[e.prog_idx].has_value) continue;
