@@ -522,6 +522,24 @@ SQ-holding operations that are not yet retired, in the cycle it is shown. The
 ROB retires only completed operations. A retired store is committed: it is
 never flushed and it reaches the L1D through the CSB.
 
+An operation may retire in any cycle after the one in which its writeback
+(Section 3.4) or its completion (Section 3.5) is shown. The two kinds below
+may also retire in the cycle in which that output is shown, because the
+outputs are driven from flops and the ROB can count them combinationally.
+
+* A store reported on ``st_cmpl_valid_o``.
+* A load that does not cross a doubleword, in the cycle in which its miss
+  data is written back on the late port.
+
+Every other writeback or completion is counted from the next cycle. These
+are a writeback on a load pipe port, a late-port result of a crossing load,
+LR, SC or AMO, and a report on ``head_cmpl_valid_o``. The LSU marks the LQ
+entry of such an operation finished only at the end of the cycle in which
+the output is shown, and a retirement in that cycle fails the LQ assertion
+``a_retire_undone``. A ROB that cannot tell a load's miss data from the
+result of a crossing load counts every late-port writeback from the next
+cycle.
+
 ``flush_valid_i`` with ``flush_rob_id_i`` kills every operation whose ROB id is
 equal to or younger than ``flush_rob_id_i``, in that cycle. Committed stores
 are never killed. A killed load writes back in no later cycle. Because the
@@ -1081,8 +1099,9 @@ carry extra assertions that tie the unit's state to the reference
 (pointers, kill and walk-back flops, ROB ids and the completion flags of
 the SQ entries), so that the induction closes at a small depth. They are
 proven with the rest. The cover runs show that a full queue, a flush that
-kills entries while committed stores wait, two drains in one cycle and a
-retirement of four loads are reachable under the assumptions, and that a
+kills entries while committed stores wait, two drains in one cycle, a store
+retired in the cycle of its completion and a retirement of four loads are
+reachable under the assumptions, and that a
 ready load waits behind an older one and a miss wait ends on miss data.
 ``ord_cover`` reaches the seven-cycle bound itself and the finish of an
 AMO, an SC and a draining FENCE. A cover run passes when every cover
@@ -1125,8 +1144,9 @@ Section Proofs Rule
                entries, and never in a flush cycle or the cycle after it.
 3.6     lq, sq A flush names a live operation or the one after the youngest.
 3.6     lq, sq Retirement takes the oldest operations, at most four loads or
-               two stores, only completed stores, and in a flush cycle only
-               operations older than the flush.
+               two stores, only stores whose completion was shown in an
+               earlier cycle or is shown in the same cycle, and in a flush
+               cycle only operations older than the flush.
 3.1     fwd    A live load's SQ tail lies between the SQ head and tail.
 3.3     sq     Store address, store data and the end of a store's search
                name a live entry with its wrap bit, and the two pipes name

@@ -173,14 +173,26 @@ module hw_lsu_fv_sq
   end
 
   // Retire only completed stores, oldest first, and only those older than a
-  // flush of the same cycle (ROB)
+  // flush of the same cycle (ROB). A store may retire in the cycle its
+  // completion is shown.
+  entry_vec_t done_now;
   logic [1:0] done_run;
 
   always_comb begin
+    done_now = ref_done_q;
+    for (int k = 0; k < CMPL_PORTS; k++) begin
+      for (int i = 0; i < SQ_DEPTH; i++) begin
+        if (cmpl_valid[k] && ref_valid_q[i] && !ref_committed_q[i] && (entry_rob(
+                i
+            ) == cmpl_rob_id[k])) begin
+          done_now[i] = 1'b1;
+        end
+      end
+    end
     done_run = '0;
-    if ((ref_uncommitted > 0) && ref_done_q[ref_cmt_q.idx]) begin
+    if ((ref_uncommitted > 0) && done_now[ref_cmt_q.idx]) begin
       done_run = 2'd1;
-      if ((ref_uncommitted > 1) && ref_done_q[sq_ptr_add(ref_cmt_q, 1).idx]) begin
+      if ((ref_uncommitted > 1) && done_now[sq_ptr_add(ref_cmt_q, 1).idx]) begin
         done_run = 2'd2;
       end
     end
@@ -502,6 +514,7 @@ module hw_lsu_fv_sq
       cover (csb_accept[0] && csb_accept[1]);
       cover (flush_q && (ref_killed_q != '0) && (ref_committed_q != '0));
       cover (ref_count == (SQ_IDX_W + 1)'(SQ_DEPTH));
+      cover ((retire_cnt_i != '0) && !ref_done_q[ref_cmt_q.idx]);
     end
   end
 
