@@ -435,7 +435,7 @@ class tb_l1d;
       first_cycle = env.ref_model.unwritten[w.line][0].cycle;
     end
     other = env.ref_model.oldest_unwritten(w.line, other_line);
-    env.ref_model.check_write(w.line, w.mask, w.data, mem);
+    env.ref_model.check_write(w.line, w.mask, w.data, mem, w.accepted);
     left = unwritten_count(w.line);
     if (left == queued) return;
     delay = w.accepted - first_cycle;

@@ -267,10 +267,13 @@ class tb_ref_model;
   // An L1D write must carry the oldest unwritten committed stores of its
   // line, merged, and under RVTSO also the oldest of all lines. Equal data can
   // make several prefixes match, so the longest one that keeps the order is
-  // taken. A write that leaves the line as it was is accepted, because a
-  // merged store can make a later entry of the same line redundant.
+  // taken. A store retired in or after the cycle in which the write was
+  // accepted cannot be in it and ends the prefix, because with equal data it
+  // would be taken for written. A write that leaves the line as it was is
+  // accepted, because a merged store can make a later entry of the same line
+  // redundant.
   function void check_write(line_addr_t line, logic [LINE_BYTES-1:0] mask,
-                            logic [LINE_BYTES*8-1:0] data, tb_memory current);
+                            logic [LINE_BYTES*8-1:0] data, tb_memory current, longint accepted);
     logic       [  LINE_BYTES-1:0] union_mask;
     logic       [LINE_BYTES*8-1:0] merged;
     int                            match;
@@ -287,6 +290,7 @@ class tb_ref_model;
     other         = (mem_model == MM_RVTSO) ? oldest_unwritten(line, other_line) : -1;
     if (unwritten.exists(line)) begin
       foreach (unwritten[line][k]) begin
+        if (unwritten[line][k].cycle >= accepted) break;
         for (int b = 0; b < LINE_BYTES; b++) begin
           if (unwritten[line][k].mask[b]) merged[8*b+:8] = unwritten[line][k].data[8*b+:8];
         end
