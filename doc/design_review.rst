@@ -556,8 +556,8 @@ those of the *Headway-LSU Microarchitecture Specification*.
        in the cycle in which X writes back on the late port, one cycle
        after the compare, so a ROB that retires an operation from the
        cycle after its writeback never means to retire the marked load in
-       the request cycle. The test fails on RVWMO with the case not
-       exercised and is a known issue. The flush from the named load, the
+       the request cycle. The test failed on RVWMO with the case not
+       exercised until S2-6. The flush from the named load, the
        replay of the younger loads and their new values are checked and
        pass. On RVTSO the same test names the load through the
        invalidation squash and passes. No RTL change.
@@ -570,6 +570,26 @@ those of the *Headway-LSU Microarchitecture Specification*.
        testbench ROB retire the named load in the request cycle. A test
        that names one checker assertion as expected counts its failures
        instead of failing, and fails at its end unless that assertion
-       fired. No other test names one. The test runs on RVTSO only,
-       because on RVWMO the case cannot be reached (S2-4).
+       fired. No other test names one. The test ran on RVTSO only until
+       S2-6 made the RVWMO case reachable.
      - ``dv test replay_retire_broken``
+   * - S2-6
+     - RVWMO: the interface did not say whether the ROB may count a
+       writeback or completion in the cycle in which it is shown. The
+       testbench ROB counted it from the next cycle, so the marked load of
+       S2-4 was never named in a cycle in which the ROB meant to retire it.
+       A ROB that retires every kind in its own cycle breaks the LQ, which
+       marks an entry finished one cycle after a pipe-port writeback, an
+       ordering unit result or a head completion (``a_retire_undone``).
+     - Low
+     - The *Headway-LSU Interface Specification*, Section 3.6, now allows a
+       store to retire in the cycle of its completion and a load that does
+       not cross a doubleword in the cycle of its miss data on the late
+       port, and counts every other writeback or completion from the next
+       cycle. The testbench setting ``retire_at_completion`` of ``tb_cfg``
+       lets the testbench ROB plan such operations before they complete.
+       Its retire counts are cut combinationally at the first planned
+       operation that shows no completion and at a named load. The SQ proof
+       harness assumes the wider rule. No RTL change.
+     - ``dv test replay_retire_window`` and ``replay_retire_broken`` on
+       RVWMO, and the random tests run with ``+RETIRE_AT_COMPLETION``

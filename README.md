@@ -629,16 +629,21 @@ Each entry below is one known issue, with its reason.
 16. A replay request for a load that the ROB would retire in the same cycle
     is covered by a rule on the ROB (*Headway-LSU Interface Specification*,
     Section 3.6), which the testbench ROB keeps. The RVTSO case is run by
-    `s2_inval_window` and `replay_retire_window`, and `replay_retire_broken`
-    shows that the protocol checker reports a ROB that breaks the rule. The
-    RVWMO case is not reached. `replay_retire_window` names a marked load
-    after an LR result and after miss data of an older load, and in both the
-    request comes in the cycle in which the older load writes back. The
-    testbench ROB retires an operation from the cycle after its writeback,
-    so it never means to retire the marked load in the request cycle. The
-    test fails on RVWMO for that reason and is listed in
-    `dv/tests/known_issues.txt`. A ROB that retires an operation in the cycle
-    of its writeback is not excluded by the interface and is not modelled.
+    `s2_inval_window` and `replay_retire_window`. The RVWMO request for a
+    marked load comes in the cycle in which an older load writes back on the
+    late port, and `replay_retire_window` reaches it in its two rounds with
+    miss data, with a testbench ROB that retires the older load in that
+    cycle (`retire_at_completion`). An LR result cannot be counted in its
+    writeback cycle, so the two LR rounds check the request and the flush
+    only. `replay_retire_broken` shows on both builds that the protocol
+    checker reports a ROB that breaks the rule. The LSU lets the ROB count
+    only a store completion and the miss data of a load that does not cross
+    a doubleword in their own cycle. The LQ marks an entry finished one
+    cycle after a pipe-port writeback, an ordering unit result or a head
+    completion, and a ROB that retires those in their own cycle fails
+    `a_retire_undone`. The random tests listed with `+RETIRE_AT_COMPLETION`
+    let the testbench ROB plan such operations before they complete, in the
+    given share of its decisions.
     The flush that follows a request within *F* = 8 cycles is asserted in
     every top-level and litmus test except `squash_random` and
     `squash_cross_page`, which hold each flush until the load has written
@@ -664,3 +669,11 @@ Each entry below is one known issue, with its reason.
     combinational modules carry a clock and reset for their assertions only,
     and the port indentation and the case of local parameters are not
     uniform across files.
+20. After a reset, a FENCE with W in its predecessor set can complete at the
+    ROB head while the L1D still owes a write accepted before the reset. The
+    drain test of the ordering unit (`fence_go`) takes only the SQ and CSB
+    empty flags, which the reset cleared, and not the L1D online state,
+    although the same unit counts an offline L1D as an input wait of a
+    draining head operation. FENCE.I and FENCE.TSO take the same test.
+    `reset_traffic.7` (seed 6108, both builds) fails for this reason and is
+    listed in `dv/tests/known_issues.txt`.
