@@ -489,18 +489,24 @@ class litmus_bench;
     int unsigned replays;
     int unsigned flushes;
     int unsigned traps;
-    replays = 0;
-    flushes = 0;
-    traps   = 0;
+    int unsigned at_completion;
+    replays       = 0;
+    flushes       = 0;
+    traps         = 0;
+    at_completion = 0;
     for (int h = 0; h < LITMUS_HARTS; h++) begin
-      replays += harts[h].replays;
-      flushes += harts[h].flushes;
-      traps   += harts[h].traps;
+      replays       += harts[h].replays;
+      flushes       += harts[h].flushes;
+      traps         += harts[h].traps;
+      at_completion += harts[h].retired_at_completion;
     end
     $display("%s", allowed_line());
     $display("INFO  L1D: %0d hits, %0d misses, %0d refused, %0d writes, %0d invalidations, %0d evictions, %0d atomics; %0d replay requests, %0d flushes",
              memory.hits, memory.misses, memory.refusals, memory.writes_done,
              memory.invalidations, memory.evictions, memory.atomics, replays, flushes);
+    if (harts[0].retire_at_completion != 0) begin
+      $display("INFO  %0d operations retired in the cycle of their completion", at_completion);
+    end
     if (memory.sc_done + memory.sc_failed != 0 || traps != 0 || shape.counting) begin
       $display("INFO  %0d SCs performed and %0d failed in the L1D, %0d successes counted, %0d traps",
                memory.sc_done, memory.sc_failed, sc_successes, traps);

@@ -45,6 +45,10 @@ class litmus_hart;
   int unsigned  tlb_miss_pct;
   bit           in_order;
 
+  // Share of retirement decisions that also plan a store or a load that
+  // does not cross a doubleword before it completes
+  int unsigned  retire_at_completion;
+
   // ROB
   entry_t       q             [$];
   rob_id_t      head_id;
@@ -88,6 +92,7 @@ class litmus_hart;
   int unsigned  flushes;
   int unsigned  traps;
   int unsigned  tlb_misses;
+  int unsigned  retired_at_completion;
 
   function new(int id, tb_random rng, mem_model_e build);
     this.id    = id;
@@ -117,6 +122,9 @@ class litmus_hart;
     status_poll = 1'b0;
     status_seen = 1'b0;
     status      = '1;
+    if (!$value$plusargs("RETIRE_AT_COMPLETION=%d", retire_at_completion)) begin
+      retire_at_completion = 0;
+    end
     draw_timing();
   endfunction
 
@@ -340,16 +348,20 @@ class litmus_hart;
     end
     if (s.head_cmpl_valid) head_completion(s.head_cmpl);
 
-    // A named load and everything younger stay until the flush
-    if (s.replay_valid) begin
-      idx = find(s.replay_rob_id);
-      if (idx < 0) begin
-        tb_error($sformatf("hart %0d: replay request names rob %0d, which is not in flight", id,
-                           s.replay_rob_id));
-      end else if (idx < int'(retire_cur)) begin
-        retire_cur = idx;
-      end
+    // An open operation retires only when its completion is shown now, and a
+    // named load and everything younger stay until the flush
+    if (s.replay_valid && find(s.replay_rob_id) < 0) begin
+      tb_error($sformatf("hart %0d: replay request names rob %0d, which is not in flight", id,
+                         s.replay_rob_id));
     end
+    idx = 0;
+    while (idx < int'(retire_cur) && q[idx].completed &&
+           (!plan_cur.open[idx] || completed_on_time(q[idx], s)) &&
+           !(s.replay_valid && q[idx].rob_id == s.replay_rob_id)) begin
+      if (plan_cur.open[idx]) retired_at_completion++;
+      idx++;
+    end
+    retire_cur = idx;
     apply_retire(d.ld_retire_cnt, d.st_retire_cnt);
     if (d.flush_valid) apply_flush(d.flush_rob_id);
 
@@ -384,6 +396,18 @@ class litmus_hart;
   // Decisions for the next cycle
   // ===========================================================================
 
+  // The LQ marks every other kind finished a cycle after its writeback, so
+  // only a store completion and the miss data of a load that does not cross
+  // a doubleword may be counted in their own cycle
+  function bit open_allowed(entry_t e);
+    if (e.op.kind == LK_STORE) return 1;
+    return e.op.kind == LK_LOAD && int'(e.va[2:0]) + tb_bytes(e.op.size) <= 8;
+  endfunction
+
+  function bit completed_on_time(entry_t e, tb_sample_t s);
+    return (e.op.kind == LK_STORE) ? tb_store_shown(e.rob_id, s) : tb_late_shown(e.rob_id, s);
+  endfunction
+
   function void decide_rob();
     int          best;
     int          limit;
@@ -404,13 +428,17 @@ class litmus_hart;
     retire_next = 0;
     plan_next   = '0;
     if (!rng.chance(retire_stall_pct)) begin
+      bit take_open;
+      take_open = retire_at_completion != 0 && rng.chance(retire_at_completion);
       for (int i = 0; i < limit && retire_next < RETIRE_OPS; i++) begin
-        if (!q[i].completed || q[i].replay_pending) break;
+        if (q[i].replay_pending) break;
+        if (!q[i].completed && !(take_open && open_allowed(q[i]))) break;
         if (holds_lq(q[i]) && loads == LD_RETIRE_W) break;
         if (holds_sq(q[i]) && stores == ST_RETIRE_W) break;
         plan_next.rob_id[retire_next]   = q[i].rob_id;
         plan_next.holds_lq[retire_next] = holds_lq(q[i]);
         plan_next.holds_sq[retire_next] = holds_sq(q[i]);
+        plan_next.open[retire_next]     = !q[i].completed;
         if (holds_lq(q[i])) loads++;
         if (holds_sq(q[i])) stores++;
         retire_next++;

@@ -38,7 +38,8 @@ module tb_litmus
     assign flush_valid[h] = drive[h].flush_valid &&
         !(sample[h].head_busy && drive[h].flush_rob_id == drive[h].rob_head_id);
 
-    // The ROB holds back a load named by the replay request of this cycle
+    // The ROB counts the completions of this cycle and holds back a load
+    // named by the replay request of this cycle
     assign rob_drive[h] = tb_retire_counts(drive[h], retire_plan[h], sample[h]);
 
     hw_lsu #(
