@@ -592,4 +592,5 @@ those of the *Headway-LSU Microarchitecture Specification*.
        operation that shows no completion and at a named load. The SQ proof
        harness assumes the wider rule. No RTL change.
      - ``dv test replay_retire_window`` and ``replay_retire_broken`` on
-       RVWMO, and the random tests run with ``+RETIRE_AT_COMPLETION``
+       RVWMO, and the random and litmus tests run with
+       ``+RETIRE_AT_COMPLETION``

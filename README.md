@@ -641,9 +641,10 @@ Each entry below is one known issue, with its reason.
     a doubleword in their own cycle. The LQ marks an entry finished one
     cycle after a pipe-port writeback, an ordering unit result or a head
     completion, and a ROB that retires those in their own cycle fails
-    `a_retire_undone`. The random tests listed with `+RETIRE_AT_COMPLETION`
-    let the testbench ROB plan such operations before they complete, in the
-    given share of its decisions.
+    `a_retire_undone`. The random and litmus tests listed with
+    `+RETIRE_AT_COMPLETION` let the testbench ROB and the litmus harts plan
+    such operations before they complete, in the given share of their
+    decisions.
     The flush that follows a request within *F* = 8 cycles is asserted in
     every top-level and litmus test except `squash_random` and
     `squash_cross_page`, which hold each flush until the load has written
