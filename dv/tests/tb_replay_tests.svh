@@ -36,13 +36,14 @@ class tb_replay_tests extends tb_review_tests;
   // RVTSO: X is a load of another doubleword that has written back, and
   // retirement is held until the invalidation, which names Y at once.
   // RVWMO: X reads D after the invalidation, so Y and W are marked and the
-  // late result of X makes Y a squash candidate. X is a load whose miss data
-  // the L1D holds back, and the ROB retires it in the cycle of its late
-  // writeback, which is the cycle of the request. In even rounds of the
-  // positive test X is an LR whose atomic request the L1D holds off, so that
-  // its L2 pass comes before the marks. An LR result is counted only from the
-  // cycle after its writeback, so these rounds check the request and the
-  // flush without the coincidence.
+  // late result of X makes Y a squash candidate. In odd rounds, and in every
+  // round of the broken variant, X is a load whose miss data the L1D holds
+  // back, and the ROB retires X in the cycle of its late writeback, which is
+  // the cycle of the request. In even rounds of the positive test X is an LR
+  // whose atomic request the L1D holds off, so that its L2 pass comes before
+  // the marks. An LR result is counted only from the cycle after its
+  // writeback, so these rounds check the request and the flush without the
+  // coincidence.
   //
   // The request must name Y in a cycle in which the ROB meant to retire Y, Y
   // must stay, the flush must start at Y, and Y and W must return the new
