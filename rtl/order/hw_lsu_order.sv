@@ -210,7 +210,7 @@ module hw_lsu_order
   assign store_fault = sq_at_head && (sq_head_i.op == OP_STORE) && sq_head_i.exc;
   assign any_fault = lq_fault || atomic_fault || store_fault;
 
-  assign fence_go = lq_at_head && lq_fence && (!fence_drain || drained);
+  assign fence_go = lq_at_head && lq_fence && (!fence_drain || (drained && l1d_online_i));
 
   assign lr_go = lq_at_head
               && (lq_head_i.op == OP_LR)
