@@ -83,6 +83,7 @@ Module                 Directory     Job
 ``hw_lsu_ssp``         ``rtl/ssp``   SSIT, LFST, training and clearing
 ``hw_ram_1rw``         ``rtl/ram``   one-port RAM wrapper
 ``hw_onehot_mux``      ``rtl/lib``   AND-OR multiplexer under a one-hot select
+``hw_find_first``      ``rtl/lib``   first set bit from the bottom or the top
 ``hw_lsu_lq``          ``rtl/lq``    LQ pointers, owed bits, miss data, late
                                      port
 ``hw_lsu_lq_entry``    ``rtl/lq``    state of one LQ entry

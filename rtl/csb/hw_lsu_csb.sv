@@ -66,22 +66,6 @@ module hw_lsu_csb
     end
   endfunction
 
-  function automatic entry_vec_t lowest_one(entry_vec_t vec);
-    lowest_one = vec & (~vec + entry_vec_t'(1));
-  endfunction
-
-  function automatic entry_vec_t highest_one(entry_vec_t vec);
-    entry_vec_t reversed;
-    entry_vec_t lowest;
-    for (int i = 0; i < CSB_DEPTH; i++) begin
-      reversed[i] = vec[CSB_DEPTH-1-i];
-    end
-    lowest = lowest_one(reversed);
-    for (int i = 0; i < CSB_DEPTH; i++) begin
-      highest_one[i] = lowest[CSB_DEPTH-1-i];
-    end
-  endfunction
-
   // ===========================================================================
   // Entry state
   // ===========================================================================
@@ -168,8 +152,25 @@ module hw_lsu_csb
     end
   end
 
-  assign free_low  = lowest_one(free);
-  assign free_high = highest_one(free);
+  hw_find_first #(
+    .Width(CSB_DEPTH)
+  ) u_free_low (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .vec_i  (free),
+    .first_o(free_low)
+  );
+
+  hw_find_first #(
+    .Width  (CSB_DEPTH),
+    .FromTop(1'b1)
+  ) u_free_high (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .vec_i  (free),
+    .first_o(free_high)
+  );
+
   assign any_free  = |free;
   assign two_free  = any_free && (free_low != free_high);
 

@@ -21,16 +21,6 @@ module hw_lsu_lq_pick #(
 
   typedef logic [Depth-1:0] vec_t;
 
-  // Lowest set bit by a parallel prefix OR, whose depth grows with log2 of Depth
-  function automatic vec_t lowest(vec_t vec);
-    vec_t seen;
-    seen = vec;
-    for (int step = 1; step < Depth; step = step * 2) begin
-      seen = seen | (seen << step);
-    end
-    lowest = vec & ~(seen << 1);
-  endfunction
-
   vec_t             from_start;
   vec_t [Picks-1:0] remaining;
 
@@ -46,11 +36,32 @@ module hw_lsu_lq_pick #(
   // Both halves are searched in parallel, and the upper one wins when it has a request
   for (genvar k = 0; k < Picks; k++) begin : g_pick
     vec_t upper;
+    vec_t upper_first;
+    vec_t lower_first;
     logic use_upper;
 
-    assign upper       = remaining[k] & from_start;
-    assign use_upper   = upper != '0;
-    assign onehot_o[k] = use_upper ? lowest(upper) : lowest(remaining[k]);
+    assign upper     = remaining[k] & from_start;
+    assign use_upper = upper != '0;
+
+    hw_find_first #(
+        .Width(Depth)
+    ) u_upper_first (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .vec_i  (upper),
+        .first_o(upper_first)
+    );
+
+    hw_find_first #(
+        .Width(Depth)
+    ) u_lower_first (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .vec_i  (remaining[k]),
+        .first_o(lower_first)
+    );
+
+    assign onehot_o[k] = use_upper ? upper_first : lower_first;
     assign valid_o[k]  = remaining[k] != '0;
 
     // Pointer of the pick, whose wrap bit follows from the half it was found in

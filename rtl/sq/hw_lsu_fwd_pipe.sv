@@ -46,16 +46,6 @@ module hw_lsu_fwd_pipe
   // Helpers
   // ===========================================================================
 
-  // Highest set bit by a parallel suffix OR, to keep the select flat
-  function automatic entry_vec_t highest(entry_vec_t vec);
-    entry_vec_t seen;
-    seen = vec;
-    for (int step = 1; step < SQ_DEPTH; step = step * 2) begin
-      seen = seen | (seen >> step);
-    end
-    highest = vec & ~(seen >> 1);
-  endfunction
-
   // Byte, halfword, word or doubleword at its natural alignment
   function automatic logic naturally_aligned(byte_mask_t mask);
     naturally_aligned = mask inside {8'h01, 8'h02, 8'h04, 8'h08, 8'h10, 8'h20, 8'h40, 8'h80,
@@ -76,6 +66,8 @@ module hw_lsu_fwd_pipe
   entry_vec_t unknown;
   entry_vec_t split;
   entry_vec_t split_low;
+  entry_vec_t split_low_first;
+  entry_vec_t split_first;
   entry_vec_t split_sel;
   logic       split_use_low;
   sq_ptr_t    split_ptr;
@@ -106,7 +98,28 @@ module hw_lsu_fwd_pipe
   // Youngest older split store
   assign split_low = split & below_tail;
   assign split_use_low = |split_low;
-  assign split_sel = split_use_low ? highest(split_low) : highest(split);
+
+  hw_find_first #(
+      .Width  (SQ_DEPTH),
+      .FromTop(1'b1)
+  ) u_split_low_first (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (split_low),
+      .first_o(split_low_first)
+  );
+
+  hw_find_first #(
+      .Width  (SQ_DEPTH),
+      .FromTop(1'b1)
+  ) u_split_first (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (split),
+      .first_o(split_first)
+  );
+
+  assign split_sel = split_use_low ? split_low_first : split_first;
   assign split_ptr.wrap = split_use_low ? req_i.sq_tail.wrap : !req_i.sq_tail.wrap;
 
   hw_onehot_mux #(
@@ -172,6 +185,8 @@ module hw_lsu_fwd_pipe
   entry_vec_t              page_hit;
   entry_vec_t              cand_low;
   entry_vec_t              cand_high;
+  entry_vec_t              low_first;
+  entry_vec_t              high_first;
   logic                    use_low;
   entry_vec_t              sel;
   logic                    sq_hit;
@@ -193,7 +208,28 @@ module hw_lsu_fwd_pipe
   assign cand_low = hit_low_q & page_hit;
   assign cand_high = hit_high_q & page_hit;
   assign use_low = |cand_low;
-  assign sel = use_low ? highest(cand_low) : highest(cand_high);
+
+  hw_find_first #(
+      .Width  (SQ_DEPTH),
+      .FromTop(1'b1)
+  ) u_low_first (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (cand_low),
+      .first_o(low_first)
+  );
+
+  hw_find_first #(
+      .Width  (SQ_DEPTH),
+      .FromTop(1'b1)
+  ) u_high_first (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (cand_high),
+      .first_o(high_first)
+  );
+
+  assign sel = use_low ? low_first : high_first;
   assign sq_hit = use_low || |cand_high;
 
   // Predicted store still older, in the queue and not set-resolved

@@ -18,16 +18,6 @@ module hw_lsu_sq_pick #(
 
   localparam int unsigned RingW = 2 * Depth;
 
-  // Lowest set bit by a parallel prefix OR, so the depth grows with log2 of the width
-  function automatic logic [RingW-1:0] lowest(logic [RingW-1:0] vec);
-    logic [RingW-1:0] seen;
-    seen = vec;
-    for (int step = 1; step < RingW; step = step * 2) begin
-      seen = seen | (seen << step);
-    end
-    lowest = vec & ~(seen << 1);
-  endfunction
-
   logic [Depth-1:0]            from_start;
   logic [RingW-1:0]            ring;
   logic [RingW-1:0]            first;
@@ -42,8 +32,23 @@ module hw_lsu_sq_pick #(
     ring = {req_i & ~from_start, req_i & from_start};
   end
 
-  assign first   = lowest(ring);
-  assign second  = lowest(ring & ~first);
+  hw_find_first #(
+      .Width(RingW)
+  ) u_first (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (ring),
+      .first_o(first)
+  );
+
+  hw_find_first #(
+      .Width(RingW)
+  ) u_second (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (ring & ~first),
+      .first_o(second)
+  );
 
   assign pick[0] = first[Depth-1:0] | first[RingW-1:Depth];
   assign pick[1] = second[Depth-1:0] | second[RingW-1:Depth];
