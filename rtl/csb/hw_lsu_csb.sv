@@ -7,55 +7,55 @@
 module hw_lsu_csb
   import hw_lsu_pkg::*;
 #(
-  parameter mem_model_e MemModel = MM_RVWMO
+    parameter mem_model_e MemModel = MM_RVWMO
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Committed stores from the SQ
-  input  csb_insert_t [CSB_INSERT_W-1:0] insert_i,
-  output logic        [CSB_INSERT_W-1:0] accept_o,
+    // Committed stores from the SQ
+    input  csb_insert_t [CSB_INSERT_W-1:0] insert_i,
+    output logic        [CSB_INSERT_W-1:0] accept_o,
 
-  // Load search, L1 and L2 in, L3 out
-  input  csb_search1_t [LD_PIPES-1:0] search1_i,
-  input  ld_l2_t       [LD_PIPES-1:0] search2_i,
-  output csb_result_t  [LD_PIPES-1:0] result_o,
+    // Load search, L1 and L2 in, L3 out
+    input  csb_search1_t [LD_PIPES-1:0] search1_i,
+    input  ld_l2_t       [LD_PIPES-1:0] search2_i,
+    output csb_result_t  [LD_PIPES-1:0] result_o,
 
-  // Hold-back ends
-  input logic [CSB_DEPTH-1:0] load_wait_i,
-  input logic                 drain_req_i,
+    // Hold-back ends
+    input logic [CSB_DEPTH-1:0] load_wait_i,
+    input logic                 drain_req_i,
 
-  // Occupancy
-  output logic [CSB_DEPTH-1:0] valid_o,
-  output logic                 empty_o,
-  output logic [  CSB_IDX_W:0] count_o,
+    // Occupancy
+    output logic [CSB_DEPTH-1:0] valid_o,
+    output logic                 empty_o,
+    output logic [  CSB_IDX_W:0] count_o,
 
-  // L1D write channel
-  output logic     l1d_wr_valid_o,
-  output l1d_wr_t  l1d_wr_o,
-  input  logic     l1d_wr_ready_i,
-  input  logic     l1d_done_valid_i,
-  input  csb_idx_t l1d_done_id_i,
-  input  logic     l1d_idle_i,
-  output logic     l1d_online_o
+    // L1D write channel
+    output logic     l1d_wr_valid_o,
+    output l1d_wr_t  l1d_wr_o,
+    input  logic     l1d_wr_ready_i,
+    input  logic     l1d_done_valid_i,
+    input  csb_idx_t l1d_done_id_i,
+    input  logic     l1d_idle_i,
+    output logic     l1d_online_o
 );
 
   // verilog_format: off
-  localparam int unsigned LINE_BITS   = LINE_BYTES * 8;
-  localparam int unsigned DW_PER_LINE = LINE_BYTES / 8;
-  localparam logic        TSO         = (MemModel == MM_RVTSO);
-  localparam int unsigned IDLE_LIMIT  = 4;
-  localparam int unsigned AGE_LIMIT   = 64;
-  localparam int unsigned REUSE_DELAY = 4;
-  localparam int unsigned IDLE_W      = $clog2(IDLE_LIMIT);
-  localparam int unsigned AGE_W       = $clog2(AGE_LIMIT);
+  localparam int unsigned LineBits   = LINE_BYTES * 8;
+  localparam int unsigned DwPerLine  = LINE_BYTES / 8;
+  localparam logic        Tso        = (MemModel == MM_RVTSO);
+  localparam int unsigned IdleLimit  = 4;
+  localparam int unsigned AgeLimit   = 64;
+  localparam int unsigned ReuseDelay = 4;
+  localparam int unsigned IdleW      = $clog2(IdleLimit);
+  localparam int unsigned AgeW       = $clog2(AgeLimit);
   // verilog_format: on
 
   typedef logic [CSB_DEPTH-1:0] entry_vec_t;
   typedef logic [LINE_BYTES-1:0] line_mask_t;
-  typedef logic [LINE_BITS-1:0] line_data_t;
-  typedef logic [IDLE_W-1:0] idle_count_t;
-  typedef logic [AGE_W-1:0] age_count_t;
+  typedef logic [LineBits-1:0] line_data_t;
+  typedef logic [IdleW-1:0] idle_count_t;
+  typedef logic [AgeW-1:0] age_count_t;
 
   function automatic csb_idx_t onehot_to_idx(entry_vec_t onehot);
     onehot_to_idx = '0;
@@ -74,7 +74,7 @@ module hw_lsu_csb
   entry_vec_t                                open_q;
   entry_vec_t                                sent_q;
   entry_vec_t                                ready_q;
-  entry_vec_t [REUSE_DELAY-1:0]              freed_q;
+  entry_vec_t [ReuseDelay-1:0]               freed_q;
   logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] older;
   logic                                      online_q;
 
@@ -101,7 +101,7 @@ module hw_lsu_csb
   // RVWMO passes older entries that are still held back, RVTSO waits for them
   always_comb begin
     for (int i = 0; i < CSB_DEPTH; i++) begin
-      if (TSO) begin
+      if (Tso) begin
         send_sel[i] = ready_unsent[i] && !(|(unsent & older[i]));
       end else begin
         send_sel[i] = ready_unsent[i] && !(|(ready_unsent & older[i]));
@@ -147,39 +147,39 @@ module hw_lsu_csb
   // wake and its load_wait_i bit must see the old entry gone.
   always_comb begin
     free = ~valid_q;
-    for (int d = 0; d < REUSE_DELAY; d++) begin
+    for (int d = 0; d < ReuseDelay; d++) begin
       free &= ~freed_q[d];
     end
   end
 
   hw_find_first #(
-    .Width(CSB_DEPTH)
+      .Width(CSB_DEPTH)
   ) u_free_low (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .vec_i  (free),
-    .first_o(free_low)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (free),
+      .first_o(free_low)
   );
 
   hw_find_first #(
-    .Width  (CSB_DEPTH),
-    .FromTop(1'b1)
+      .Width  (CSB_DEPTH),
+      .FromTop(1'b1)
   ) u_free_high (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .vec_i  (free),
-    .first_o(free_high)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (free),
+      .first_o(free_high)
   );
 
-  assign any_free  = |free;
-  assign two_free  = any_free && (free_low != free_high);
+  assign any_free = |free;
+  assign two_free = any_free && (free_low != free_high);
 
   assign same_line = insert_i[0].line == insert_i[1].line;
   assign merge0    = |line_hit[0];
 
   // A second store of another line cannot merge past the first one in RVTSO
   assign join1  = same_line;
-  assign merge1 = !TSO && !same_line && |line_hit[1];
+  assign merge1 = !Tso && !same_line && |line_hit[1];
   assign alloc1 = !join1 && !merge1;
 
   assign accept_o[0] = insert_i[0].valid && (merge0 || any_free);
@@ -224,7 +224,7 @@ module hw_lsu_csb
   always_comb begin
     for (int k = 0; k < CSB_INSERT_W; k++) begin
       insert_mask[k] = line_mask_t'(insert_i[k].mask) << (8 * insert_i[k].dw_in_line);
-      insert_data[k] = {DW_PER_LINE{insert_i[k].data}};
+      insert_data[k] = {DwPerLine{insert_i[k].data}};
     end
   end
 
@@ -288,8 +288,8 @@ module hw_lsu_csb
     end else begin
       valid_q    <= (valid_q & ~done_vec) | alloc_vec;
       sent_q     <= (sent_q | selected) & ~done_vec & ~alloc_vec;
-      freed_q    <= {freed_q[REUSE_DELAY-2:0], done_vec};
-      if (TSO && (alloc_vec != '0)) begin
+      freed_q    <= {freed_q[ReuseDelay-2:0], done_vec};
+      if (Tso && (alloc_vec != '0)) begin
         open_q <= youngest_new;
       end else begin
         open_q <= (open_q & ~selected) | alloc_vec;
@@ -334,7 +334,7 @@ module hw_lsu_csb
   logic       younger_alloc;
 
   assign written       = target0 | target1;
-  assign younger_alloc = TSO && (alloc_vec != '0);
+  assign younger_alloc = Tso && (alloc_vec != '0);
 
   always_comb begin
     for (int i = 0; i < CSB_DEPTH; i++) begin
@@ -355,7 +355,7 @@ module hw_lsu_csb
     end else begin
       for (int i = 0; i < CSB_DEPTH; i++) begin
         if (alloc_vec[i]) begin
-          ready_q[i] <= TSO && new0[i] && (new1 != '0);
+          ready_q[i] <= Tso && new0[i] && (new1 != '0);
         end else begin
           ready_q[i] <= valid_q[i] && (ready_q[i] || hold_end[i]);
         end
@@ -369,14 +369,14 @@ module hw_lsu_csb
   // allocated in cycle A ready in cycle A + 64. In RVTSO only the youngest
   // entry can be held back and only it takes stores, so one pair of counters
   // serves every entry.
-  localparam int unsigned COUNTERS = TSO ? 1 : CSB_DEPTH;
+  localparam int unsigned Counters = Tso ? 1 : CSB_DEPTH;
 
-  logic        [COUNTERS-1:0] count_alloc;
-  logic        [COUNTERS-1:0] count_write;
-  idle_count_t [COUNTERS-1:0] idle_q;
-  age_count_t  [COUNTERS-1:0] age_q;
+  logic        [Counters-1:0] count_alloc;
+  logic        [Counters-1:0] count_write;
+  idle_count_t [Counters-1:0] idle_q;
+  age_count_t  [Counters-1:0] age_q;
 
-  if (TSO) begin : g_count_shared
+  if (Tso) begin : g_count_shared
     assign count_alloc = alloc_vec != '0;
     assign count_write = written != '0;
   end else begin : g_count_entry
@@ -389,15 +389,15 @@ module hw_lsu_csb
       idle_q <= '0;
       age_q  <= '0;
     end else begin
-      for (int c = 0; c < COUNTERS; c++) begin
+      for (int c = 0; c < Counters; c++) begin
         if (count_alloc[c]) begin
           age_q[c] <= age_count_t'(1);
-        end else if (age_q[c] != age_count_t'(AGE_LIMIT - 1)) begin
+        end else if (age_q[c] != age_count_t'(AgeLimit - 1)) begin
           age_q[c] <= age_q[c] + age_count_t'(1);
         end
         if (count_write[c]) begin
           idle_q[c] <= '0;
-        end else if (idle_q[c] != idle_count_t'(IDLE_LIMIT - 1)) begin
+        end else if (idle_q[c] != idle_count_t'(IdleLimit - 1)) begin
           idle_q[c] <= idle_q[c] + idle_count_t'(1);
         end
       end
@@ -406,8 +406,8 @@ module hw_lsu_csb
 
   always_comb begin
     for (int i = 0; i < CSB_DEPTH; i++) begin
-      idle_end[i] = (idle_q[i%COUNTERS] == idle_count_t'(IDLE_LIMIT - 1)) && !written[i];
-      age_end[i]  = age_q[i%COUNTERS] == age_count_t'(AGE_LIMIT - 1);
+      idle_end[i] = (idle_q[i%Counters] == idle_count_t'(IdleLimit - 1)) && !written[i];
+      age_end[i]  = age_q[i%Counters] == age_count_t'(AgeLimit - 1);
     end
   end
 
@@ -477,16 +477,16 @@ module hw_lsu_csb
 
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_search
     hw_lsu_csb_search u_search (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .search1_i    (search1_i[p]),
-      .search2_i    (search2_i[p]),
-      .result_o     (result_o[p]),
-      .entry_valid_i(valid_q),
-      .entry_line_i (entry_line),
-      .entry_mask_i (entry_mask),
-      .entry_data_i (entry_data),
-      .entry_older_i(older)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .search1_i    (search1_i[p]),
+        .search2_i    (search2_i[p]),
+        .result_o     (result_o[p]),
+        .entry_valid_i(valid_q),
+        .entry_line_i (entry_line),
+        .entry_mask_i (entry_mask),
+        .entry_data_i (entry_data),
+        .entry_older_i(older)
     );
   end
 
@@ -522,7 +522,7 @@ module hw_lsu_csb
   `HW_ASSERT_ONEHOT0(a_send_onehot, send_sel)
   `HW_ASSERT_ONEHOT0(a_target0_onehot, target0)
   `HW_ASSERT_ONEHOT0(a_target1_onehot, target1)
-  if (TSO) begin : g_assert_tso
+  if (Tso) begin : g_assert_tso
     `HW_ASSERT_ONEHOT0(a_one_open, open_q)
     `HW_ASSERT_NEVER(a_held_open, |(valid_q & ~ready_q & ~open_q))
   end else begin : g_assert_wmo
@@ -534,10 +534,10 @@ module hw_lsu_csb
 
 `ifndef SYNTHESIS
   // Write acceptance and the visibility bound, per entry. The bound is the
-  // specified figure, kept apart from AGE_LIMIT so that a change of the
+  // specified figure, kept apart from AgeLimit so that a change of the
   // hold-back cannot move it. Every cycle from allocation on in which the
   // write channel stalls or the L1D is offline extends it by one cycle.
-  localparam int unsigned VISIBLE_LIMIT = 80;
+  localparam int unsigned VisibleLimit = 80;
 
   entry_vec_t  accepted_q;
   int unsigned life_q    [CSB_DEPTH];
@@ -576,7 +576,7 @@ module hw_lsu_csb
     visible_late = 1'b0;
     for (int i = 0; i < CSB_DEPTH; i++) begin
       visible_late |= valid_q[i] && !accepted_q[i]
-                   && (life_q[i] > VISIBLE_LIMIT + stalled_q[i]);
+                   && (life_q[i] > VisibleLimit + stalled_q[i]);
     end
   end
 
@@ -652,7 +652,7 @@ module hw_lsu_csb
   `HW_ASSERT_NEVER(a_wait_fresh, |(load_wait_i & fresh_q))
   `HW_ASSERT_NEVER(a_line_send_order, line_send_error)
   `HW_ASSERT_NEVER(a_open_line_unique, open_line_error)
-  if (TSO) begin : g_order_tso
+  if (Tso) begin : g_order_tso
     `HW_ASSERT_NEVER(a_send_order, fifo_error)
     `HW_ASSERT_NEVER(a_tso_accept_order, accept_order_error)
   end else begin : g_order_wmo

@@ -7,45 +7,45 @@
 module hw_lsu_csb_search
   import hw_lsu_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  csb_search1_t search1_i,
-  input  ld_l2_t       search2_i,
-  output csb_result_t  result_o,
+    input  csb_search1_t search1_i,
+    input  ld_l2_t       search2_i,
+    output csb_result_t  result_o,
 
-  input logic       [CSB_DEPTH-1:0]                   entry_valid_i,
-  input line_addr_t [CSB_DEPTH-1:0]                   entry_line_i,
-  input logic       [CSB_DEPTH-1:0][  LINE_BYTES-1:0] entry_mask_i,
-  input logic       [CSB_DEPTH-1:0][LINE_BYTES*8-1:0] entry_data_i,
-  input logic       [CSB_DEPTH-1:0][   CSB_DEPTH-1:0] entry_older_i
+    input logic       [CSB_DEPTH-1:0]                   entry_valid_i,
+    input line_addr_t [CSB_DEPTH-1:0]                   entry_line_i,
+    input logic       [CSB_DEPTH-1:0][  LINE_BYTES-1:0] entry_mask_i,
+    input logic       [CSB_DEPTH-1:0][LINE_BYTES*8-1:0] entry_data_i,
+    input logic       [CSB_DEPTH-1:0][   CSB_DEPTH-1:0] entry_older_i
 );
 
   // verilog_format: off
-  localparam int unsigned DW_SEL_W       = LINE_OFS_W - DWORD_OFS_W;
-  localparam int unsigned LINE_IN_PAGE_W = PAGE_OFS_W - LINE_OFS_W;
-  localparam int unsigned DW_BITS        = 64;
+  localparam int unsigned DwInLineW   = LINE_OFS_W - DWORD_OFS_W;
+  localparam int unsigned LineInPageW = PAGE_OFS_W - LINE_OFS_W;
+  localparam int unsigned DwBits      = 64;
   // verilog_format: on
 
   typedef logic [CSB_DEPTH-1:0] entry_vec_t;
-  typedef logic [DW_SEL_W-1:0] dw_sel_t;
+  typedef logic [DwInLineW-1:0] dw_sel_t;
 
   // ===========================================================================
   // Stage 1: line within the page and byte overlap
   // ===========================================================================
 
-  logic       [LINE_IN_PAGE_W-1:0] search_line;
-  dw_sel_t                         search_dw;
-  entry_vec_t                      match1;
+  logic       [LineInPageW-1:0] search_line;
+  dw_sel_t                      search_dw;
+  entry_vec_t                   match1;
 
-  assign search_line = search1_i.dw_idx[DW_IN_PAGE_W-1:DW_SEL_W];
-  assign search_dw   = search1_i.dw_idx[DW_SEL_W-1:0];
+  assign search_line = search1_i.dw_idx[DW_IN_PAGE_W-1:DwInLineW];
+  assign search_dw   = search1_i.dw_idx[DwInLineW-1:0];
 
   always_comb begin
     for (int i = 0; i < CSB_DEPTH; i++) begin
       match1[i] = search1_i.valid
                && entry_valid_i[i]
-               && (entry_line_i[i][LINE_IN_PAGE_W-1:0] == search_line)
+               && (entry_line_i[i][LineInPageW-1:0] == search_line)
                && |(entry_mask_i[i][8*search_dw+:8] & search1_i.mask);
     end
   end
@@ -83,7 +83,7 @@ module hw_lsu_csb_search
       hit2[i] = match_q[i]
              && search2_i.valid
              && search2_i.translated
-             && (entry_line_i[i][LINE_ADDR_W-1:LINE_IN_PAGE_W] == search2_i.ppn);
+             && (entry_line_i[i][LINE_ADDR_W-1:LineInPageW] == search2_i.ppn);
     end
   end
 
@@ -97,9 +97,9 @@ module hw_lsu_csb_search
     end
   end
 
-  csb_idx_t                 youngest_idx;
-  logic       [DW_BITS-1:0] youngest_dw;
-  byte_mask_t               youngest_mask;
+  csb_idx_t                youngest_idx;
+  logic       [DwBits-1:0] youngest_dw;
+  byte_mask_t              youngest_mask;
 
   always_comb begin
     youngest_idx  = '0;
@@ -108,7 +108,7 @@ module hw_lsu_csb_search
     for (int i = 0; i < CSB_DEPTH; i++) begin
       if (youngest[i]) begin
         youngest_idx |= csb_idx_t'(i);
-        youngest_dw |= entry_data_i[i][DW_BITS*load_dw+:DW_BITS];
+        youngest_dw |= entry_data_i[i][DwBits*load_dw+:DwBits];
         youngest_mask |= entry_mask_i[i][8*load_dw+:8];
       end
     end

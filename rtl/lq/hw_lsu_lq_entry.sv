@@ -73,14 +73,14 @@ module hw_lsu_lq_entry
     output sq_ptr_t          link_o
 );
 
-  localparam logic TSO = (MemModel == MM_RVTSO);
-  localparam int unsigned PIPE_W = $clog2(LD_PIPES);
+  localparam logic Tso = (MemModel == MM_RVTSO);
+  localparam int unsigned PipeW = $clog2(LD_PIPES);
 
   function automatic logic is_barrier(mem_op_e op, logic aq, logic succ_read, logic fence_tso);
     unique case (op)
       OP_FENCE:             is_barrier = succ_read || fence_tso;
       OP_FENCE_I:           is_barrier = 1'b1;
-      OP_LR, OP_SC, OP_AMO: is_barrier = aq || TSO;
+      OP_LR, OP_SC, OP_AMO: is_barrier = aq || Tso;
       default:              is_barrier = 1'b0;
     endcase
   endfunction
@@ -115,14 +115,14 @@ module hw_lsu_lq_entry
   // Port decode
   // ===========================================================================
 
-  logic                    alloc_hit;
-  logic                    d1_hit;
-  logic                    l2_hit;
-  logic       [PIPE_W-1:0] l2_pipe;
-  logic                    l4_hit;
-  logic       [PIPE_W-1:0] l4_pipe;
+  logic                   alloc_hit;
+  logic                   d1_hit;
+  logic                   l2_hit;
+  logic       [PipeW-1:0] l2_pipe;
+  logic                   l4_hit;
+  logic       [PipeW-1:0] l4_pipe;
 
-  logic                    unused_store_fields;
+  logic                   unused_store_fields;
 
   assign alloc_hit = alloc_i.lq_we && (alloc_i.lq_ptr.idx == lq_idx_t'(Index));
   assign d1_hit = ssp_d1_i.lq_we && (ssp_d1_i.lq_ptr.idx == lq_idx_t'(Index));
@@ -146,11 +146,11 @@ module hw_lsu_lq_entry
     for (int p = 0; p < LD_PIPES; p++) begin
       if (l2_i[p].valid && (l2_i[p].lq_ptr.idx == lq_idx_t'(Index))) begin
         l2_hit  = 1'b1;
-        l2_pipe = PIPE_W'(p);
+        l2_pipe = PipeW'(p);
       end
       if (l4_i[p].valid && (l4_i[p].lq_ptr.idx == lq_idx_t'(Index))) begin
         l4_hit  = 1'b1;
-        l4_pipe = PIPE_W'(p);
+        l4_pipe = PipeW'(p);
       end
     end
   end
@@ -312,7 +312,7 @@ module hw_lsu_lq_entry
       if (!done_d && ((wait_d == WAIT_MISS) || in_pipe_d)) begin
         drop_d = 1'b1;
       end
-      if (done_d && !TSO && (op_q == OP_LOAD)) begin
+      if (done_d && !Tso && (op_q == OP_LOAD)) begin
         mark_d = 1'b1;
       end
     end
@@ -487,7 +487,7 @@ module hw_lsu_lq_entry
   `HW_ASSERT(a_wake_unparks, parked && wake_i |=> !valid_q || ready_q || in_pipe_q || done_q)
   `HW_ASSERT_NEVER(a_searched_virtual, searched_q && !translated_q)
   `HW_ASSERT_NEVER(a_head_done_idle, head_done_i && !(valid_q && !done_q && (wait_q == WAIT_HEAD)))
-  `HW_ASSERT_NEVER(a_mark_tso, TSO && mark_q)
+  `HW_ASSERT_NEVER(a_mark_tso, Tso && mark_q)
   `HW_ASSERT(a_fill_unparks, fill_i && miss_waiting |=> !valid_q || ready_q || done_q)
 
 endmodule

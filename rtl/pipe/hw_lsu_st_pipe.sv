@@ -7,41 +7,41 @@
 module hw_lsu_st_pipe
   import hw_lsu_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Issue and replay
-  input logic       issue_valid_i,
-  input st_issue_t  issue_i,
-  input st_replay_t replay_i,
+    // Issue and replay
+    input logic       issue_valid_i,
+    input st_issue_t  issue_i,
+    input st_replay_t replay_i,
 
-  // Store queue
-  output sq_ptr_t sq_rd_ptr_o,
-  input  sq_rd_t  sq_rd_i,
+    // Store queue
+    output sq_ptr_t sq_rd_ptr_o,
+    input  sq_rd_t  sq_rd_i,
 
-  // ROB
-  input rob_id_t rob_head_id_i,
-  input logic    flush_valid_i,
-  input rob_id_t flush_rob_id_i,
+    // ROB
+    input rob_id_t rob_head_id_i,
+    input logic    flush_valid_i,
+    input rob_id_t flush_rob_id_i,
 
-  // DTLB
-  output logic      dtlb_req_valid_o,
-  output dtlb_req_t dtlb_req_o,
-  input  dtlb_rsp_t dtlb_rsp_i,
-  input  logic      dtlb_refill_i,
+    // DTLB
+    output logic      dtlb_req_valid_o,
+    output dtlb_req_t dtlb_req_o,
+    input  dtlb_rsp_t dtlb_rsp_i,
+    input  logic      dtlb_refill_i,
 
-  // Address write, violation search and search done
-  output st_s1_t     s1_o,
-  output st_search_t search_o,
-  output sq_replay_t s3_o,
+    // Address write, violation search and search done
+    output st_s1_t     s1_o,
+    output st_search_t search_o,
+    output sq_replay_t s3_o,
 
-  // L1D write prefetch
-  input  logic       l1d_online_i,
-  output logic       pf_valid_o,
-  output line_addr_t pf_line_o,
+    // L1D write prefetch
+    input  logic       l1d_online_i,
+    output logic       pf_valid_o,
+    output line_addr_t pf_line_o,
 
-  // Split store half at the ROB head
-  output half_rsp_t half_o
+    // Split store half at the ROB head
+    output half_rsp_t half_o
 );
 
   // ===========================================================================
@@ -151,15 +151,15 @@ module hw_lsu_st_pipe
 
   // Flush kill of every stage
   hw_lsu_flush_kill #(
-    .Stages(4)
+      .Stages(4)
   ) u_flush_kill (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .rob_head_id_i (rob_head_id_i),
-    .flush_valid_i (flush_valid_i),
-    .flush_rob_id_i(flush_rob_id_i),
-    .rob_id_i      ({s3_rob_id_q, s2_rob_id_q, s1_q.rob_id, sq_rd_i.rob_id}),
-    .kill_o        ({s3_flush, s2_flush, s1_flush, s0_kill})
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rob_head_id_i (rob_head_id_i),
+      .flush_valid_i (flush_valid_i),
+      .flush_rob_id_i(flush_rob_id_i),
+      .rob_id_i      ({s3_rob_id_q, s2_rob_id_q, s1_q.rob_id, sq_rd_i.rob_id}),
+      .kill_o        ({s3_flush, s2_flush, s1_flush, s0_kill})
   );
 
   assign s0_live = s0_valid && !s0_kill;
@@ -186,20 +186,20 @@ module hw_lsu_st_pipe
 
   // DTLB
   hw_lsu_dtlb_port #(
-    .Store(1'b1)
+      .Store(1'b1)
   ) u_dtlb_port (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .req_i           (s1_tlb_req_q),
-    .vpn_i           (s1_q.page),
-    .dtlb_req_valid_o(dtlb_req_valid_o),
-    .dtlb_req_o      (dtlb_req_o),
-    .dtlb_rsp_i      (dtlb_rsp_i),
-    .miss_o          (s1_tlb_miss),
-    .fault_o         (s1_tlb_fault),
-    .hit_o           (s1_tlb_hit),
-    .ppn_o           (s1_tlb_ppn),
-    .cause_o         (s1_tlb_cause)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (s1_tlb_req_q),
+      .vpn_i           (s1_q.page),
+      .dtlb_req_valid_o(dtlb_req_valid_o),
+      .dtlb_req_o      (dtlb_req_o),
+      .dtlb_rsp_i      (dtlb_rsp_i),
+      .miss_o          (s1_tlb_miss),
+      .fault_o         (s1_tlb_fault),
+      .hit_o           (s1_tlb_hit),
+      .ppn_o           (s1_tlb_ppn),
+      .cause_o         (s1_tlb_cause)
   );
 
   // SQ address write, virtual page kept on a miss or a fault, and always for a split store,

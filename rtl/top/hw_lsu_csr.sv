@@ -7,24 +7,24 @@
 module hw_lsu_csr
   import hw_lsu_pkg::*;
 #(
-  parameter mem_model_e MemModel = MM_RVWMO
+    parameter mem_model_e MemModel = MM_RVWMO
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic     req_valid_i,
-  input  reg_req_t req_i,
-  output logic     rsp_valid_o,
-  output xdata_t   rsp_rdata_o,
+    input  logic     req_valid_i,
+    input  reg_req_t req_i,
+    output logic     rsp_valid_o,
+    output xdata_t   rsp_rdata_o,
 
-  input lsu_events_t               events_i,
-  input lq_cnt_t                   lq_count_i,
-  input sq_cnt_t                   sq_count_i,
-  input logic        [CSB_IDX_W:0] csb_count_i,
-  input logic                      l1d_online_i,
+    input lsu_events_t               events_i,
+    input lq_cnt_t                   lq_count_i,
+    input sq_cnt_t                   sq_count_i,
+    input logic        [CSB_IDX_W:0] csb_count_i,
+    input logic                      l1d_online_i,
 
-  output pred_mode_e                     mode_o,
-  output logic       [CTRL_PERIOD_W-1:0] clear_period_o
+    output pred_mode_e                     mode_o,
+    output logic       [CTRL_PERIOD_W-1:0] clear_period_o
 );
 
   // ===========================================================================
@@ -32,32 +32,32 @@ module hw_lsu_csr
   // ===========================================================================
 
   // verilog_format: off
-  localparam int unsigned STATUS_LQ_LSB     = 0;
-  localparam int unsigned STATUS_SQ_LSB     = 8;
-  localparam int unsigned STATUS_CSB_LSB    = 16;
-  localparam int unsigned STATUS_ONLINE_BIT = 24;
-  localparam int unsigned STATUS_BUILD_BIT  = 25;
-  localparam int unsigned STATUS_COUNT_W    = 8;
+  localparam int unsigned StatusLqLsb     = 0;
+  localparam int unsigned StatusSqLsb     = 8;
+  localparam int unsigned StatusCsbLsb    = 16;
+  localparam int unsigned StatusOnlineBit = 24;
+  localparam int unsigned StatusBuildBit  = 25;
+  localparam int unsigned StatusCountW    = 8;
 
   // Replay counters exist for the wait reasons WAIT_DEP to WAIT_HEAD
-  localparam int unsigned REASON_FIRST = 1;
-  localparam int unsigned REASON_LAST  = 10;
+  localparam int unsigned ReasonFirst = 1;
+  localparam int unsigned ReasonLast  = 10;
 
-  localparam int unsigned CNT_LOADS       = 0;
-  localparam int unsigned CNT_STORES      = 1;
-  localparam int unsigned CNT_FORWARDS    = 2;
-  localparam int unsigned CNT_MISSES      = 3;
-  localparam int unsigned CNT_PRED_WAITS  = 4;
-  localparam int unsigned CNT_FALSE_WAITS = 5;
-  localparam int unsigned CNT_VIOLATIONS  = 6;
-  localparam int unsigned CNT_INV_SQUASH  = 7;
-  localparam int unsigned CNT_REPLAY      = 8;
-  localparam int unsigned NUM_COUNTERS    = CNT_REPLAY + REASON_LAST - REASON_FIRST + 1;
+  localparam int unsigned CntLoads      = 0;
+  localparam int unsigned CntStores     = 1;
+  localparam int unsigned CntForwards   = 2;
+  localparam int unsigned CntMisses     = 3;
+  localparam int unsigned CntPredWaits  = 4;
+  localparam int unsigned CntFalseWaits = 5;
+  localparam int unsigned CntViolations = 6;
+  localparam int unsigned CntInvSquash  = 7;
+  localparam int unsigned CntReplay     = 8;
+  localparam int unsigned NumCounters   = CntReplay + ReasonLast - ReasonFirst + 1;
 
-  localparam int unsigned INC_W = 2;
+  localparam int unsigned IncW = 2;
   // verilog_format: on
 
-  typedef logic [INC_W-1:0] inc_t;
+  typedef logic [IncW-1:0] inc_t;
 
   function automatic inc_t popcount2(logic [1:0] bits);
     popcount2 = inc_t'(bits[0]) + inc_t'(bits[1]);
@@ -65,16 +65,16 @@ module hw_lsu_csr
 
   function automatic logic [REG_ADDR_W-1:0] counter_addr(int unsigned index);
     case (index)
-      CNT_LOADS:       counter_addr = REG_CNT_LOADS;
-      CNT_STORES:      counter_addr = REG_CNT_STORES;
-      CNT_FORWARDS:    counter_addr = REG_CNT_FORWARDS;
-      CNT_MISSES:      counter_addr = REG_CNT_MISSES;
-      CNT_PRED_WAITS:  counter_addr = REG_CNT_PRED_WAITS;
-      CNT_FALSE_WAITS: counter_addr = REG_CNT_FALSE_WAITS;
-      CNT_VIOLATIONS:  counter_addr = REG_CNT_VIOLATIONS;
-      CNT_INV_SQUASH:  counter_addr = REG_CNT_INV_SQUASH;
+      CntLoads:      counter_addr = REG_CNT_LOADS;
+      CntStores:     counter_addr = REG_CNT_STORES;
+      CntForwards:   counter_addr = REG_CNT_FORWARDS;
+      CntMisses:     counter_addr = REG_CNT_MISSES;
+      CntPredWaits:  counter_addr = REG_CNT_PRED_WAITS;
+      CntFalseWaits: counter_addr = REG_CNT_FALSE_WAITS;
+      CntViolations: counter_addr = REG_CNT_VIOLATIONS;
+      CntInvSquash:  counter_addr = REG_CNT_INV_SQUASH;
       default: begin
-        counter_addr = REG_CNT_REPLAY_BASE + REG_ADDR_W'(8 * (index - CNT_REPLAY + REASON_FIRST));
+        counter_addr = REG_CNT_REPLAY_BASE + REG_ADDR_W'(8 * (index - CntReplay + ReasonFirst));
       end
     endcase
   endfunction
@@ -83,15 +83,15 @@ module hw_lsu_csr
   // Request decode
   // ===========================================================================
 
-  logic                    write;
-  logic                    ctrl_write;
-  logic [NUM_COUNTERS-1:0] cnt_write;
+  logic                   write;
+  logic                   ctrl_write;
+  logic [NumCounters-1:0] cnt_write;
 
   assign write      = req_valid_i && req_i.write;
   assign ctrl_write = write && (req_i.addr == REG_CTRL);
 
   always_comb begin
-    for (int c = 0; c < NUM_COUNTERS; c++) begin
+    for (int c = 0; c < NumCounters; c++) begin
       cnt_write[c] = write && (req_i.addr == counter_addr(c));
     end
   end
@@ -127,9 +127,9 @@ module hw_lsu_csr
   // ===========================================================================
 
   // Events are registered first so the 64-bit increment has a whole cycle
-  lsu_events_t                    events_q;
-  inc_t        [NUM_COUNTERS-1:0] cnt_inc;
-  xdata_t      [NUM_COUNTERS-1:0] cnt_q;
+  lsu_events_t                   events_q;
+  inc_t        [NumCounters-1:0] cnt_inc;
+  xdata_t      [NumCounters-1:0] cnt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,23 +141,23 @@ module hw_lsu_csr
 
   always_comb begin
     cnt_inc                  = '0;
-    cnt_inc[CNT_LOADS]       = popcount2(events_q.loads) + inc_t'(events_q.late_loads);
-    cnt_inc[CNT_STORES]      = popcount2(events_q.stores);
-    cnt_inc[CNT_FORWARDS]    = popcount2(events_q.forwards);
-    cnt_inc[CNT_MISSES]      = popcount2(events_q.misses);
-    cnt_inc[CNT_PRED_WAITS]  = popcount2(events_q.pred_waits);
-    cnt_inc[CNT_FALSE_WAITS] = popcount2(events_q.false_waits);
-    cnt_inc[CNT_VIOLATIONS]  = inc_t'(events_q.violations);
-    cnt_inc[CNT_INV_SQUASH]  = inc_t'(events_q.inv_squashes);
-    for (int r = REASON_FIRST; r <= REASON_LAST; r++) begin
+    cnt_inc[CntLoads]      = popcount2(events_q.loads) + inc_t'(events_q.late_loads);
+    cnt_inc[CntStores]     = popcount2(events_q.stores);
+    cnt_inc[CntForwards]   = popcount2(events_q.forwards);
+    cnt_inc[CntMisses]     = popcount2(events_q.misses);
+    cnt_inc[CntPredWaits]  = popcount2(events_q.pred_waits);
+    cnt_inc[CntFalseWaits] = popcount2(events_q.false_waits);
+    cnt_inc[CntViolations] = inc_t'(events_q.violations);
+    cnt_inc[CntInvSquash]  = inc_t'(events_q.inv_squashes);
+    for (int r = ReasonFirst; r <= ReasonLast; r++) begin
       for (int p = 0; p < LD_PIPES; p++) begin
-        cnt_inc[CNT_REPLAY+r-REASON_FIRST] += inc_t'(events_q.replay_reason[p] == 4'(r));
+        cnt_inc[CntReplay+r-ReasonFirst] += inc_t'(events_q.replay_reason[p] == 4'(r));
       end
     end
   end
 
   // A write in the cycle of an event sets the counter and the event is lost
-  for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
+  for (genvar c = 0; c < NumCounters; c++) begin : g_counter
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cnt_q[c] <= '0;
@@ -179,12 +179,12 @@ module hw_lsu_csr
   xdata_t rsp_rdata_q;
 
   always_comb begin
-    status                                 = '0;
-    status[STATUS_LQ_LSB+:STATUS_COUNT_W]  = STATUS_COUNT_W'(lq_count_i);
-    status[STATUS_SQ_LSB+:STATUS_COUNT_W]  = STATUS_COUNT_W'(sq_count_i);
-    status[STATUS_CSB_LSB+:STATUS_COUNT_W] = STATUS_COUNT_W'(csb_count_i);
-    status[STATUS_ONLINE_BIT]              = l1d_online_i;
-    status[STATUS_BUILD_BIT]               = (MemModel == MM_RVTSO);
+    status                             = '0;
+    status[StatusLqLsb+:StatusCountW]  = StatusCountW'(lq_count_i);
+    status[StatusSqLsb+:StatusCountW]  = StatusCountW'(sq_count_i);
+    status[StatusCsbLsb+:StatusCountW] = StatusCountW'(csb_count_i);
+    status[StatusOnlineBit]            = l1d_online_i;
+    status[StatusBuildBit]             = (MemModel == MM_RVTSO);
   end
 
   always_comb begin
@@ -196,7 +196,7 @@ module hw_lsu_csr
     if (req_i.addr == REG_STATUS) begin
       rdata = status;
     end
-    for (int c = 0; c < NUM_COUNTERS; c++) begin
+    for (int c = 0; c < NumCounters; c++) begin
       if (req_i.addr == counter_addr(c)) begin
         rdata = cnt_q[c];
       end

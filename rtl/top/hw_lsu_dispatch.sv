@@ -7,27 +7,27 @@
 module hw_lsu_dispatch
   import hw_lsu_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic       [DISP_WIDTH-1:0] disp_valid_i,
-  input  disp_slot_t [DISP_WIDTH-1:0] disp_slot_i,
-  output logic                        disp_ready_o,
+    input  logic       [DISP_WIDTH-1:0] disp_valid_i,
+    input  disp_slot_t [DISP_WIDTH-1:0] disp_slot_i,
+    output logic                        disp_ready_o,
 
-  input logic flush_valid_i,
-  input logic hold_i,
+    input logic flush_valid_i,
+    input logic hold_i,
 
-  input lq_ptr_t lq_tail_i,
-  input sq_ptr_t sq_tail_i,
-  input lq_cnt_t lq_free_i,
-  input sq_cnt_t sq_free_i,
+    input lq_ptr_t lq_tail_i,
+    input sq_ptr_t sq_tail_i,
+    input lq_cnt_t lq_free_i,
+    input sq_cnt_t sq_free_i,
 
-  output disp_alloc_t [DISP_WIDTH-1:0] alloc_o
+    output disp_alloc_t [DISP_WIDTH-1:0] alloc_o
 );
 
-  localparam int unsigned SLOT_CNT_W = $clog2(DISP_WIDTH + 1);
+  localparam int unsigned SlotCntW = $clog2(DISP_WIDTH + 1);
 
-  typedef logic [SLOT_CNT_W-1:0] slot_cnt_t;
+  typedef logic [SlotCntW-1:0] slot_cnt_t;
 
   logic                       ready_q;
   logic                       ready_d;
