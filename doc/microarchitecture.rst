@@ -103,6 +103,7 @@ Module                 Directory     Job
 ``hw_lsu_fwd_pipe``    ``rtl/sq``    two-stage SQ search of one load pipe
 ``hw_lsu_csb``         ``rtl/csb``   CSB entries, merge, drain, online
                                      interlock
+``hw_lsu_csb_hold``    ``rtl/csb``   CSB hold-back counters and ready flags
 ``hw_lsu_csb_search``  ``rtl/csb``   two-stage CSB search of one load pipe
 ``hw_lsu_ld_pipe``     ``rtl/pipe``  one load pipe, L0 to L4
 ``hw_lsu_st_pipe``     ``rtl/pipe``  one store address pipe, S0 to S3

@@ -326,8 +326,8 @@ module hw_lsu_fv_csb
   always_comb begin
     sent_work = '0;
     for (int e = 0; e < CSB_DEPTH; e++) begin
-      held_back[e]  = live_q[e] && held_q[e] && !u_dut.ready_q[e] && !u_dut.sent_q[e];
-      ready_wait[e] = live_q[e] && held_q[e] && u_dut.ready_q[e] && !u_dut.sent_q[e];
+      held_back[e]  = live_q[e] && held_q[e] && !u_dut.ready[e] && !u_dut.sent_q[e];
+      ready_wait[e] = live_q[e] && held_q[e] && u_dut.ready[e] && !u_dut.sent_q[e];
       in_flight[e]  = live_q[e] && held_q[e] && u_dut.sent_q[e];
       sent_work     = sent_work + (CSB_IDX_W + 1)'(in_flight[e]);
     end
@@ -345,7 +345,7 @@ module hw_lsu_fv_csb
     always_ff @(posedge clk_i) begin
       if (CheckBound && !init_q && rst_ni) begin
         if (held_back[e]) begin
-          assert (32'(life_q[e]) <= 32'(u_dut.age_q[TSO?0 : e]));
+          assert (32'(life_q[e]) <= 32'(u_dut.u_hold.age_q[TSO?0 : e]));
           for (int f = 0; f < CSB_DEPTH; f++) begin
             if (TSO && (f != e) && live_q[f]) begin
               assert (u_dut.older[e][f]);
@@ -354,7 +354,7 @@ module hw_lsu_fv_csb
         end
         for (int f = 0; f < CSB_DEPTH; f++) begin
           if (!TSO && (f != e) && held_back[f] && live_q[e] && held_q[e] && u_dut.older[e][f]) begin
-            assert (32'(life_q[e]) <= 32'(u_dut.age_q[f]));
+            assert (32'(life_q[e]) <= 32'(u_dut.u_hold.age_q[f]));
           end
         end
         if (ready_wait[e]) begin

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/hw_lsu_pkg.sv
 rtl/csb/hw_lsu_csb.sv
+rtl/csb/hw_lsu_csb_hold.sv
 rtl/csb/hw_lsu_csb_search.sv
 rtl/lq/hw_lsu_lq.sv
 rtl/lq/hw_lsu_lq_entry.sv

@@ -129,13 +129,13 @@ module tb_cover
   csb_vec_t held;
   logic     any_held;
 
-  assign held     = u_csb.valid_q & ~u_csb.ready_q & ~u_csb.alloc_vec;
+  assign held     = u_csb.valid_q & ~u_csb.ready & ~u_csb.alloc_vec;
   assign any_held = held != '0;
 
-  `HW_COVER(c_csb_end_mask_full, |(held & u_csb.mask_full))
-  `HW_COVER(c_csb_end_idle, |(held & u_csb.idle_end))
-  `HW_COVER(c_csb_end_younger_alloc, any_held && u_csb.younger_alloc)
-  `HW_COVER(c_csb_end_age, |(held & u_csb.age_end))
+  `HW_COVER(c_csb_end_mask_full, |(held & u_csb.u_hold.mask_full))
+  `HW_COVER(c_csb_end_idle, |(held & u_csb.u_hold.idle_end))
+  `HW_COVER(c_csb_end_younger_alloc, any_held && u_csb.u_hold.younger_alloc)
+  `HW_COVER(c_csb_end_age, |(held & u_csb.u_hold.age_end))
   `HW_COVER(c_csb_end_few_free, any_held && !u_csb.two_free)
   `HW_COVER(c_csb_end_load_wait, |(held & u_csb.load_wait_i))
   `HW_COVER(c_csb_end_drain, any_held && u_csb.drain_req_i)

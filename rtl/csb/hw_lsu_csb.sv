@@ -44,18 +44,12 @@ module hw_lsu_csb
   localparam int unsigned LineBits   = LINE_BYTES * 8;
   localparam int unsigned DwPerLine  = LINE_BYTES / 8;
   localparam logic        Tso        = (MemModel == MM_RVTSO);
-  localparam int unsigned IdleLimit  = 4;
-  localparam int unsigned AgeLimit   = 64;
   localparam int unsigned ReuseDelay = 4;
-  localparam int unsigned IdleW      = $clog2(IdleLimit);
-  localparam int unsigned AgeW       = $clog2(AgeLimit);
   // verilog_format: on
 
   typedef logic [CSB_DEPTH-1:0] entry_vec_t;
   typedef logic [LINE_BYTES-1:0] line_mask_t;
   typedef logic [LineBits-1:0] line_data_t;
-  typedef logic [IdleW-1:0] idle_count_t;
-  typedef logic [AgeW-1:0] age_count_t;
 
   function automatic csb_idx_t onehot_to_idx(entry_vec_t onehot);
     onehot_to_idx = '0;
@@ -73,7 +67,7 @@ module hw_lsu_csb
   entry_vec_t                                valid_q;
   entry_vec_t                                open_q;
   entry_vec_t                                sent_q;
-  entry_vec_t                                ready_q;
+  entry_vec_t                                ready;
   entry_vec_t [ReuseDelay-1:0]               freed_q;
   logic       [CSB_DEPTH-1:0][CSB_DEPTH-1:0] older;
   logic                                      online_q;
@@ -96,7 +90,7 @@ module hw_lsu_csb
   logic       spill_valid_q;
 
   assign unsent       = valid_q & ~sent_q;
-  assign ready_unsent = unsent & ready_q;
+  assign ready_unsent = unsent & ready;
 
   // RVWMO passes older entries that are still held back, RVTSO waits for them
   always_comb begin
@@ -327,89 +321,25 @@ module hw_lsu_csb
   // ===========================================================================
 
   entry_vec_t written;
-  entry_vec_t hold_end;
-  entry_vec_t mask_full;
-  entry_vec_t idle_end;
-  entry_vec_t age_end;
-  logic       younger_alloc;
 
-  assign written       = target0 | target1;
-  assign younger_alloc = Tso && (alloc_vec != '0);
+  assign written = target0 | target1;
 
-  always_comb begin
-    for (int i = 0; i < CSB_DEPTH; i++) begin
-      mask_full[i] = &entry_mask[i];
-      hold_end[i]  = mask_full[i]
-                  || idle_end[i]
-                  || age_end[i]
-                  || younger_alloc
-                  || !two_free
-                  || load_wait_i[i]
-                  || drain_req_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= '0;
-    end else begin
-      for (int i = 0; i < CSB_DEPTH; i++) begin
-        if (alloc_vec[i]) begin
-          ready_q[i] <= Tso && new0[i] && (new1 != '0);
-        end else begin
-          ready_q[i] <= valid_q[i] && (ready_q[i] || hold_end[i]);
-        end
-      end
-    end
-  end
-
-  // Hold-back counters
-  // The idle count is the number of cycles since the last store less one. The
-  // age count restarts at 1, so the age seen in cycle A + 63 makes an entry
-  // allocated in cycle A ready in cycle A + 64. In RVTSO only the youngest
-  // entry can be held back and only it takes stores, so one pair of counters
-  // serves every entry.
-  localparam int unsigned Counters = Tso ? 1 : CSB_DEPTH;
-
-  logic        [Counters-1:0] count_alloc;
-  logic        [Counters-1:0] count_write;
-  idle_count_t [Counters-1:0] idle_q;
-  age_count_t  [Counters-1:0] age_q;
-
-  if (Tso) begin : g_count_shared
-    assign count_alloc = alloc_vec != '0;
-    assign count_write = written != '0;
-  end else begin : g_count_entry
-    assign count_alloc = alloc_vec;
-    assign count_write = written;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_q <= '0;
-      age_q  <= '0;
-    end else begin
-      for (int c = 0; c < Counters; c++) begin
-        if (count_alloc[c]) begin
-          age_q[c] <= age_count_t'(1);
-        end else if (age_q[c] != age_count_t'(AgeLimit - 1)) begin
-          age_q[c] <= age_q[c] + age_count_t'(1);
-        end
-        if (count_write[c]) begin
-          idle_q[c] <= '0;
-        end else if (idle_q[c] != idle_count_t'(IdleLimit - 1)) begin
-          idle_q[c] <= idle_q[c] + idle_count_t'(1);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < CSB_DEPTH; i++) begin
-      idle_end[i] = (idle_q[i%Counters] == idle_count_t'(IdleLimit - 1)) && !written[i];
-      age_end[i]  = age_q[i%Counters] == age_count_t'(AgeLimit - 1);
-    end
-  end
+  hw_lsu_csb_hold #(
+      .MemModel(MemModel)
+  ) u_hold (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (valid_q),
+      .mask_i     (entry_mask),
+      .alloc_i    (alloc_vec),
+      .new0_i     (new0),
+      .new1_i     (new1),
+      .written_i  (written),
+      .two_free_i (two_free),
+      .load_wait_i(load_wait_i),
+      .drain_req_i(drain_req_i),
+      .ready_o    (ready)
+  );
 
   // ===========================================================================
   // Write output stage
@@ -524,7 +454,7 @@ module hw_lsu_csb
   `HW_ASSERT_ONEHOT0(a_target1_onehot, target1)
   if (Tso) begin : g_assert_tso
     `HW_ASSERT_ONEHOT0(a_one_open, open_q)
-    `HW_ASSERT_NEVER(a_held_open, |(valid_q & ~ready_q & ~open_q))
+    `HW_ASSERT_NEVER(a_held_open, |(valid_q & ~ready & ~open_q))
   end else begin : g_assert_wmo
     `HW_ASSERT_NEVER(a_open_unsent, open_q != unsent)
   end
@@ -534,9 +464,9 @@ module hw_lsu_csb
 
 `ifndef SYNTHESIS
   // Write acceptance and the visibility bound, per entry. The bound is the
-  // specified figure, kept apart from AgeLimit so that a change of the
-  // hold-back cannot move it. Every cycle from allocation on in which the
-  // write channel stalls or the L1D is offline extends it by one cycle.
+  // specified figure, kept apart from the hold-back age limit so that a change
+  // of the hold-back cannot move it. Every cycle from allocation on in which
+  // the write channel stalls or the L1D is offline extends it by one cycle.
   localparam int unsigned VisibleLimit = 80;
 
   entry_vec_t  accepted_q;
@@ -626,7 +556,7 @@ module hw_lsu_csb
   always_comb begin
     pass_held = 1'b0;
     for (int i = 0; i < CSB_DEPTH; i++) begin
-      pass_held |= selected[i] && |(unsent & ~ready_q & older[i]);
+      pass_held |= selected[i] && |(unsent & ~ready & older[i]);
     end
   end
 
