@@ -129,19 +129,23 @@ module hw_lsu_ssp
   // contents, so any two serve.
   assign copy_free = ~alloc_read;
 
-  always_comb begin
-    int unsigned found;
-    found      = 0;
-    load_copy  = '0;
-    store_copy = '0;
-    for (int i = 0; i < DISP_WIDTH; i++) begin
-      if (copy_free[i]) begin
-        load_copy[i]  = (found == 0);
-        store_copy[i] = (found == 1);
-        found++;
-      end
-    end
-  end
+  hw_find_first #(
+      .Width(DISP_WIDTH)
+  ) u_load_copy (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (copy_free),
+      .first_o(load_copy)
+  );
+
+  hw_find_first #(
+      .Width(DISP_WIDTH)
+  ) u_store_copy (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .vec_i  (copy_free & ~load_copy),
+      .first_o(store_copy)
+  );
 
   assign train_waiting = (train_state_q == TRAIN_IDLE) && pend_valid_q;
   assign train_read    = train_waiting && (|store_copy);
