@@ -292,7 +292,9 @@ wires. Later commits changed the RTL in small ways that were not synthesized
 at full size: the merged branches of the split sequencer, the event
 counters' flush rule, the head-busy flag of an SC that fails before its
 request, the SQ search of a load held by a barrier, the widths of the
-retire count ports and assertion lines. The layout runs below took the
+retire count ports and assertion lines, and the move of the picks to a
+shared find-first module and of the CSB hold-back to a module of its own,
+neither of which changes a logic function. The layout runs below took the
 RTL of commit a4e502f at reduced sizes, which has the merged split
 sequencer branches but none of the other changes. `make gls` was run on
 both that netlist and a netlist of the release RTL at the same sizes.
@@ -656,11 +658,17 @@ Each entry below is one known issue, with its reason.
     value is not seen. `reset_traffic` skips its check that the L1D reads as
     offline after a reset when the L1D went idle within two cycles of the
     reset ending, which happened in 3 of 82 seeds of the release soak.
-19. A release reading of the RTL left these points open: four files pass
-    600 lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_csb.sv`,
-    `hw_lsu_ld_pipe.sv`, 650 to 780 lines with comments and assertions), the
-    LQ keeps a fault cause and a CSB index in the field of an SQ pointer
-    (item 12), the picks have four separate find-first implementations, some
-    combinational modules carry a clock and reset for their assertions only,
-    and the port indentation and the case of local parameters are not
-    uniform across files.
+19. A release reading of the RTL left these points open. Four files pass
+    600 lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_ld_pipe.sv`
+    and `hw_lsu_order.sv`, 610 to 780 lines with comments and assertions).
+    The LQ keeps a fault cause and a CSB index in the field of an SQ pointer
+    (item 12). The RVTSO head window of the LQ search picks the oldest of
+    its four entries with a loop of its own rather than with the shared
+    find-first module (`hw_find_first`). The combinational modules (the LQ
+    and SQ picks, the DTLB port, `hw_onehot_mux` and `hw_find_first`) carry
+    a clock and reset for their assertions only. `hw_lsu.sv` and
+    `hw_lsu_ld_pipe.sv` indent their ports and instance connections by two
+    spaces where the other files use four, and `hw_lsu_lq.sv` and
+    `hw_lsu_lq_search.sv` keep their local parameters in upper case
+    (`LANES`, `LANE_W`, `TSO`, `CANDS`) where the other modules use
+    UpperCamel case.
