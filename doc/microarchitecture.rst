@@ -83,6 +83,7 @@ Module                 Directory     Job
 ``hw_lsu_ssp``         ``rtl/ssp``   SSIT, LFST, training and clearing
 ``hw_ram_1rw``         ``rtl/ram``   one-port RAM wrapper
 ``hw_onehot_mux``      ``rtl/lib``   AND-OR multiplexer under a one-hot select
+``hw_find_first``      ``rtl/lib``   first set bit from the bottom or the top
 ``hw_lsu_lq``          ``rtl/lq``    LQ pointers, owed bits, miss data, late
                                      port
 ``hw_lsu_lq_entry``    ``rtl/lq``    state of one LQ entry
@@ -102,6 +103,7 @@ Module                 Directory     Job
 ``hw_lsu_fwd_pipe``    ``rtl/sq``    two-stage SQ search of one load pipe
 ``hw_lsu_csb``         ``rtl/csb``   CSB entries, merge, drain, online
                                      interlock
+``hw_lsu_csb_hold``    ``rtl/csb``   CSB hold-back counters and ready flags
 ``hw_lsu_csb_search``  ``rtl/csb``   two-stage CSB search of one load pipe
 ``hw_lsu_ld_pipe``     ``rtl/pipe``  one load pipe, L0 to L4
 ``hw_lsu_st_pipe``     ``rtl/pipe``  one store address pipe, S0 to S3
