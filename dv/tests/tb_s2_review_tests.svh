@@ -84,6 +84,10 @@ class tb_s2_review_tests extends tb_review_tests;
     end
     start();
 
+    // Speculative mode, because the PCs repeat with the seed's loop length,
+    // and a dependence trained in an earlier round would hold load A
+    reg_write(REG_CTRL, 64'd2);
+
     requests = 0;
     for (int r = 0; r < rounds && !too_many_errors(); r++) begin
       tb_review_watch a;
