@@ -10,6 +10,7 @@ class tb_pick_monitor extends tb_squash_monitor;
   longint      inv_cycles [line_addr_t][$];
   longint      last_inv;
   longint      first_issue[int];
+  longint      miss_passes[int][$];
 
   int unsigned checked;
   int unsigned head_named;
@@ -60,6 +61,14 @@ class tb_pick_monitor extends tb_squash_monitor;
       if (!by_lq.exists(d.ld_issue[p].lq_ptr.idx)) continue;
       op = by_lq[d.ld_issue[p].lq_ptr.idx];
       if (!first_issue.exists(op.serial)) first_issue[op.serial] = tb_cycle;
+    end
+    for (int p = 0; p < LD_PIPES; p++) begin
+      foreach (passes[p][i]) begin
+        if (passes[p][i].cycle == tb_cycle - 2 && passes[p][i].op != null &&
+            d.l1d_ld_rsp_valid[p] && d.l1d_ld_rsp[p].status == L1D_MISS) begin
+          miss_passes[passes[p][i].op.serial].push_back(passes[p][i].cycle);
+        end
+      end
     end
     if (s.replay_valid) check_request(s, d);
     observe(s, d);
@@ -122,6 +131,17 @@ class tb_pick_monitor extends tb_squash_monitor;
       end
     end
     return 1;
+  endfunction
+
+  // The load waited for miss data when the store's address was written, and
+  // an invalidation or flush later dropped that data, so its value came from
+  // a later pass
+  function bit waited_for_miss(tb_squash_op store, tb_squash_op load, longint cycle);
+    if (load.op.op != OP_LOAD || load.crosses() || !miss_passes.exists(load.serial)) return 0;
+    if (load.serial <= store.serial || !load.overlaps(store)) return 0;
+    if (load.wb_cycle >= 0 && load.wb_cycle <= cycle) return 0;
+    foreach (miss_passes[load.serial][i]) if (miss_passes[load.serial][i] <= cycle) return 1;
+    return 0;
   endfunction
 
   // An invalidation of the load's line after its first issue
@@ -229,6 +249,7 @@ class tb_pick_monitor extends tb_squash_monitor;
         foreach (writes[k]) begin
           int one;
           one = violation(writes[k], requests[i].op, cycle);
+          if (one == 0 && waited_for_miss(writes[k], requests[i].op, cycle)) one = -1;
           if (one == 1 || (one == -1 && verdict == 0)) verdict = one;
         end
       end
