@@ -666,9 +666,10 @@ Each entry below is one known issue, with its reason.
     and more loosely by `replay_pick_random`. Only these two tests check
     that a request never names the ROB head outside the RVTSO squash, nor
     a load that the flush of its cycle kills. A request whose load is
-    killed before it writes back is not judged against the true
-    violations, and a request is taken as explained by any invalidation of
-    its load's line after the load's first issue.
+    killed before it writes back, or whose miss data is dropped after the
+    store's address write, is not judged against the true violations, and
+    a request is taken as explained by any invalidation of its load's line
+    after the load's first issue.
 17. A mutant is counted as killed only by its test's FAIL line or by the
     failure message of the project's assertion macros. An assertion that
     prints another message, or a `$fatal`, is reported as not run, which
