@@ -194,6 +194,23 @@ package hw_lsu_pkg;
   } fwd_kind_e;
 
   // ===========================================================================
+  // LQ entry link
+  // ===========================================================================
+  // A parked load links the SQ entry it waits for, or the CSB entry under
+  // WAIT_CSB, or its cause after a fault, and a done load its forwarding
+  // store. No entry state needs two of them, so they share one field.
+
+  function automatic int unsigned max_width(int unsigned a, int unsigned b);
+    max_width = (a > b) ? a : b;
+  endfunction
+
+  localparam int unsigned SQ_PTR_W    = $bits(sq_ptr_t);
+  localparam int unsigned EXC_CAUSE_W = $bits(exc_cause_e);
+  localparam int unsigned LQ_LINK_W   = max_width(SQ_PTR_W, max_width(CSB_IDX_W, EXC_CAUSE_W));
+
+  typedef logic [LQ_LINK_W-1:0] lq_link_t;
+
+  // ===========================================================================
   // Top-level port payloads
   // ===========================================================================
 
@@ -752,6 +769,31 @@ package hw_lsu_pkg;
 
   function automatic logic op_has_sq(mem_op_e op);
     op_has_sq = (op == OP_STORE) || (op == OP_SC) || (op == OP_AMO);
+  endfunction
+
+  // LQ entry link, zero-extended when written
+  function automatic lq_link_t link_from_sq(sq_ptr_t ptr);
+    link_from_sq = lq_link_t'(ptr);
+  endfunction
+
+  function automatic lq_link_t link_from_csb(csb_idx_t idx);
+    link_from_csb = lq_link_t'(idx);
+  endfunction
+
+  function automatic lq_link_t link_from_cause(exc_cause_e cause);
+    link_from_cause = lq_link_t'(cause);
+  endfunction
+
+  function automatic sq_ptr_t link_to_sq(lq_link_t link);
+    link_to_sq = sq_ptr_t'(link[SQ_PTR_W-1:0]);
+  endfunction
+
+  function automatic csb_idx_t link_to_csb(lq_link_t link);
+    link_to_csb = link[CSB_IDX_W-1:0];
+  endfunction
+
+  function automatic exc_cause_e link_to_cause(lq_link_t link);
+    link_to_cause = exc_cause_e'(link[EXC_CAUSE_W-1:0]);
   endfunction
 
 endpackage

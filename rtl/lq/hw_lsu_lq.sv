@@ -123,7 +123,7 @@ module hw_lsu_lq
   vpn_t       [LQ_DEPTH-1:0]      page_q;
   page_ofs_t  [LQ_DEPTH-1:0]      offset_q;
   byte_mask_t [LQ_DEPTH-1:0]      mask_q;
-  sq_ptr_t    [LQ_DEPTH-1:0]      link_q;
+  lq_link_t   [LQ_DEPTH-1:0]      link_q;
   exc_cause_e [LQ_DEPTH-1:0]      cause_q;
   sq_ptr_t    [LQ_DEPTH-1:0]      wait_sq_q;
   csb_idx_t   [LQ_DEPTH-1:0]      wait_csb_q;
@@ -438,6 +438,7 @@ module hw_lsu_lq
   entry_vec_t                wake;
   logic       [LD_PIPES-1:0] park_wake;
   ld_l4_t     [LD_PIPES-1:0] l4_entry;
+  lq_link_t   [LD_PIPES-1:0] l4_link;
   entry_vec_t                candidate;
   entry_vec_t                replay_pick;
 
@@ -469,17 +470,19 @@ module hw_lsu_lq
   );
 
   // Outcome as the entries take it. The entry keeps one link field, so the
-  // field that the outcome needs is chosen here once per pipe.
+  // meaning that the outcome needs is chosen here once per pipe.
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
       l4_entry[p]          = l4_i[p];
       l4_entry[p].wake_now = l4_i[p].wake_now || park_wake[p];
       if (l4_i[p].done) begin
-        l4_entry[p].wait_sq = l4_i[p].fwd_sq;
+        l4_link[p] = link_from_sq(l4_i[p].fwd_sq);
       end else if (l4_i[p].exc) begin
-        l4_entry[p].wait_sq = '{wrap: 1'b0, idx: sq_idx_t'(l4_i[p].cause)};
+        l4_link[p] = link_from_cause(l4_i[p].cause);
       end else if (l4_i[p].wait_reason == WAIT_CSB) begin
-        l4_entry[p].wait_sq = '{wrap: 1'b0, idx: sq_idx_t'(l4_i[p].wait_csb)};
+        l4_link[p] = link_from_csb(l4_i[p].wait_csb);
+      end else begin
+        l4_link[p] = link_from_sq(l4_i[p].wait_sq);
       end
     end
   end
@@ -591,6 +594,7 @@ module hw_lsu_lq
         .ssp_d1_i     (d1_lane[i%LANES]),
         .l2_i         (l2_i),
         .l4_i         (l4_entry),
+        .l4_link_i    (l4_link),
         .kill_i       (kill[i]),
         .retire_i     (retire[i]),
         .pick_i       (replay_pick[i]),
@@ -640,14 +644,13 @@ module hw_lsu_lq
     );
   end
 
-  // A parked load's link holds the SQ or CSB entry it waits for, or its
-  // fault cause, and a finished load's link its forwarding store
+  // Link meanings, each valid in its own entry state
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
-      wait_sq_q[i]  = link_q[i];
-      wait_csb_q[i] = link_q[i].idx[CSB_IDX_W-1:0];
-      fwd_sq_q[i]   = link_q[i];
-      cause_q[i]    = exc_cause_e'(link_q[i].idx[3:0]);
+      wait_sq_q[i]  = link_to_sq(link_q[i]);
+      wait_csb_q[i] = link_to_csb(link_q[i]);
+      fwd_sq_q[i]   = link_to_sq(link_q[i]);
+      cause_q[i]    = link_to_cause(link_q[i]);
     end
   end
 

@@ -19,6 +19,7 @@ module hw_lsu_lq_entry
     input ssp_d1_t                    ssp_d1_i,
     input ld_l2_t      [LD_PIPES-1:0] l2_i,
     input ld_l4_t      [LD_PIPES-1:0] l4_i,
+    input lq_link_t    [LD_PIPES-1:0] l4_link_i,
 
     // Events for this entry
     input  logic kill_i,
@@ -70,7 +71,7 @@ module hw_lsu_lq_entry
     output vpn_t             page_o,
     output page_ofs_t        offset_o,
     output byte_mask_t       mask_o,
-    output sq_ptr_t          link_o
+    output lq_link_t         link_o
 );
 
   localparam logic TSO = (MemModel == MM_RVTSO);
@@ -109,7 +110,7 @@ module hw_lsu_lq_entry
   vpn_t                    page_q;
   page_ofs_t               offset_q;
   byte_mask_t              mask_q;
-  sq_ptr_t                 link_q;
+  lq_link_t                link_q;
 
   // ===========================================================================
   // Port decode
@@ -426,7 +427,7 @@ module hw_lsu_lq_entry
     // Waited-for entry, fault cause or forwarding store of the pass, chosen
     // per pipe by the LQ
     if (l4_hit) begin
-      link_q <= l4_i[l4_pipe].wait_sq;
+      link_q <= l4_link_i[l4_pipe];
     end
 
     // A pass that was not translated returns its virtual address in tval,
