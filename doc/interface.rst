@@ -962,18 +962,17 @@ Section 1.
 Define                Value Note
 ===================== ===== =============================================
 ``HW_LSU_LQ_DEPTH``   8
-``HW_LSU_SQ_DEPTH``   9     the smallest SQ that elaborates, see below
+``HW_LSU_SQ_DEPTH``   9     not a power of two, as at full size
 ``HW_LSU_CSB_DEPTH``  4
 ``HW_LSU_SSIT_DEPTH`` 16    four RAMs of four entries, modeled as flops
 ``HW_LSU_LFST_DEPTH`` 4
 ===================== ===== =============================================
 
-The LQ keeps the fault cause of a parked load in the index field of an SQ
-pointer, so the SQ index must be at least four bits wide. An SQ of 4 or 8
-entries does not elaborate, and 9 is the smallest size that does. At these
-sizes both builds of the whole LSU elaborate in Yosys, and ``hw_ram_1rw``
-builds the SSIT from flops because no macro is selected. ``make formal``
-checks both before the proofs (the ``elab`` line of its report).
+At these sizes both builds of the whole LSU elaborate in Yosys, and
+``hw_ram_1rw`` builds the SSIT from flops because no macro is selected.
+``make formal`` checks both before the proofs (the ``elab`` line of its
+report). Both builds also pass the same check with an SQ of 4 or 8 entries,
+but no proof has been run at those sizes.
 
 9.2 Proofs
 ----------

@@ -370,8 +370,11 @@ instead of in every entry.
 
 The link field is written by every L4 outcome. A parked load needs only the
 SQ or CSB entry that it waits for, or its cause when it faulted, and a done
-load only its forwarding store, so one 7-bit field serves all three. The LQ
-chooses the value once per pipe before it reaches the entries.
+load only its forwarding store, so one field serves all three. Its type
+``lq_link_t`` is as wide as the widest of an SQ pointer, a CSB index and an
+exception cause (7 bits at full size), and it is written and read only
+through the ``link_from_`` and ``link_to_`` functions of ``hw_lsu_pkg``. The
+LQ chooses the value once per pipe before it reaches the entries.
 
 4.3 Store queue entry
 ---------------------

@@ -603,8 +603,8 @@ Each entry below is one known issue, with its reason.
     as a free input. The SQ proofs take plain stores only, and the LQ and SQ
     proofs take ROB ids without gaps. The proofs read the RTL with
     `SYNTHESIS` defined, so the RTL's own concurrent assertions run only in
-    simulation. An SQ of 4 or 8 entries does not elaborate, because the LQ
-    keeps a fault cause in an SQ index field, so the proofs use an SQ of 9.
+    simulation. The proofs use an SQ of 9 entries. An SQ of 4 or 8 entries
+    elaborates but has not been proven.
 13. Coverage counts Verilator's line points, one per straight-line block
     (about 440 per build for about 7,700 lines of RTL), and its branch
     points. Continuous assignments have no point, and there is no expression
@@ -664,9 +664,8 @@ Each entry below is one known issue, with its reason.
     reset ending, which happened in 3 of 82 seeds of the release soak.
 19. A release reading of the RTL left these points open: four files pass
     600 lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_csb.sv`,
-    `hw_lsu_ld_pipe.sv`, 650 to 780 lines with comments and assertions), the
-    LQ keeps a fault cause and a CSB index in the field of an SQ pointer
-    (item 12), the picks have four separate find-first implementations, some
-    combinational modules carry a clock and reset for their assertions only,
-    and the port indentation and the case of local parameters are not
-    uniform across files.
+    `hw_lsu_ld_pipe.sv`, 660 to 790 lines with comments and assertions), the
+    picks have four separate find-first implementations, some combinational
+    modules carry a clock and reset for their assertions only, and the port
+    indentation and the case of local parameters are not uniform across
+    files.
