@@ -17,7 +17,9 @@ cases numbered from CSB-1 on. The review of the change that
 takes the ROB ports off the S2 pick of the violation search, and in the RVTSO
 build picks the four oldest LQ entries apart, found the cases numbered from
 S2-1 on. The review of the RTL before release found the cases numbered from
-RR-1 on. A killed load reported as the violator, a killed LQ candidate beside
+RR-1 on. The review of the change that forms the S3 replay request for each
+outcome of the two L3 load passes, and lets their took-data flags only
+select, found the cases numbered from S3-1 on. A killed load reported as the violator, a killed LQ candidate beside
 an older spared load in L2, L3 or L4 or in the LQ, and a flush in S2 followed
 by a flush in S3 found no fault and are run by ``dv test s2_flush_pick``. The
 RVTSO window with fewer than four valid entries, with a retire count of four,
@@ -556,8 +558,8 @@ those of the *Headway-LSU Microarchitecture Specification*.
        in the cycle in which X writes back on the late port, one cycle
        after the compare, so a ROB that retires an operation from the
        cycle after its writeback never means to retire the marked load in
-       the request cycle. The test fails on RVWMO with the case not
-       exercised and is a known issue. The flush from the named load, the
+       the request cycle. The test failed on RVWMO with the case not
+       exercised until S2-6. The flush from the named load, the
        replay of the younger loads and their new values are checked and
        pass. On RVTSO the same test names the load through the
        invalidation squash and passes. No RTL change.
@@ -570,6 +572,88 @@ those of the *Headway-LSU Microarchitecture Specification*.
        testbench ROB retire the named load in the request cycle. A test
        that names one checker assertion as expected counts its failures
        instead of failing, and fails at its end unless that assertion
-       fired. No other test names one. The test runs on RVTSO only,
-       because on RVWMO the case cannot be reached (S2-4).
+       fired. No other test names one. The test ran on RVTSO only until
+       S2-6 made the RVWMO case reachable.
      - ``dv test replay_retire_broken``
+   * - S2-6
+     - RVWMO: the interface did not say whether the ROB may count a
+       writeback or completion in the cycle in which it is shown. The
+       testbench ROB counted it from the next cycle, so the marked load of
+       S2-4 was never named in a cycle in which the ROB meant to retire it.
+       A ROB that retires every kind in its own cycle breaks the LQ, which
+       marks an entry finished one cycle after a pipe-port writeback, an
+       ordering unit result or a head completion (``a_retire_undone``).
+     - Low
+     - The *Headway-LSU Interface Specification*, Section 3.6, now allows a
+       store to retire in the cycle of its completion and a load that does
+       not cross a doubleword in the cycle of its miss data on the late
+       port, and counts every other writeback or completion from the next
+       cycle. The testbench setting ``retire_at_completion`` of ``tb_cfg``
+       lets the testbench ROB plan such operations before they complete.
+       Its retire counts are cut combinationally at the first planned
+       operation that shows no completion and at a named load. The SQ proof
+       harness assumes the wider rule. No RTL change.
+     - ``dv test replay_retire_window`` and ``replay_retire_broken`` on
+       RVWMO, and the random and litmus tests run with
+       ``+RETIRE_AT_COMPLETION``
+   * - S3-1
+     - No test reached the cases that the four prepared requests add. Two
+       L2 candidates with different took-data flags in one S3 cycle, and an
+       L2 or L3 candidate that wins because an older L2 candidate took no
+       data, were counted on RVWMO with a copy of the RTL that counts them.
+       They occurred in none of ``lq/violation_oldest``,
+       ``lq/violation_in_flight``, ``lq/violation_parking_loads``,
+       ``lq/random_traffic``, ``lq/random_flush``, ``squash_random``,
+       ``squash_forward``, ``random_mix``, ``corner_same_cycle_resolve``
+       and ``target3_store_sets``. Only the LQ candidate was seen to win
+       past a dropped L2 candidate, once, in ``lq/violation_parking_loads``.
+     - Low
+     - The LQ unit test ``lq/violation_select`` sends loads through L2 and L3
+       of both pipes beside a written-back load, all matching one store in
+       the same cycle, with hits, misses, refusals and data waits in the L2
+       passes. Each of the five candidates wins in at least one case, every
+       select value is used, and a flush in S2 or S3 kills an L2 candidate
+       in four cases. It passes on both builds. No RTL change.
+     - ``dv test lq/violation_select``
+   * - S3-2
+     - The load pipe assertion ``a_take_live`` compares ``l3_take_o.valid``
+       with ``l3_result.valid``, which are the same expression, so it can
+       never fail. The split of the flag is checked by ``a_take_outcome``
+       alone, which fails in ``model_inval_l4`` when the invalidation term
+       is left out of ``take_rsp``.
+     - Low
+     - ``a_take_live`` is removed.
+     - ``dv test model_inval_l4`` for ``a_take_outcome``
+   * - S3-3
+     - Term A of the took-data table in Section 3.2 held when one of rules 1
+       to 6 gives done or ``WAIT_MISS``. Read as written, a load younger
+       than the barrier whose forwarding result is ``FWD_DATA`` meets rule
+       6, while the pipe takes rule 4 first and parks it with
+       ``WAIT_BARRIER`` with ``take`` low. Rules 1 to 5 never give done or
+       ``WAIT_MISS``, because the forwarding unit has no ``WAIT_MISS``
+       reason, so the ``WAIT_MISS`` compare in ``take`` is never true.
+     - Low
+     - Row A now reads that rule 6 chooses the outcome, and ``take`` no
+       longer compares the reason with ``WAIT_MISS``. Section 3.2.
+     - ``dv test squash_random``, ``dv test model_inval_l4``
+   * - S3-4
+     - Section 3.2 said that an invalidation counts against a pass when it
+       matches in L2 or L3 and the load is not at the ROB head, without
+       naming the cycle of the head compare. A load in L2 whose line is
+       invalidated while the older operation at the ROB head retires is the
+       head in L3. The pipe compares the head in L3 only (``l3_at_head``),
+       so the pass keeps its data, while the sentence can be read to drop
+       it.
+     - Low
+     - The sentence now names the load's L3 cycle for the head compare.
+       Section 3.2.
+     - None, wording only
+   * - S3-5
+     - ``keep`` and ``win`` of the violation search are now read only by
+       assertions and cover points, yet they are formed beside the request
+       logic outside the ``ifndef SYNTHESIS`` block, unlike the other
+       assertion helpers of the module and ``l3_took`` of the load pipe.
+     - Low
+     - Both are declared and selected from ``keep_by`` and ``win_by`` in
+       the ``ifndef SYNTHESIS`` block of the assertions.
+     - None, style only

@@ -83,6 +83,7 @@ Module                 Directory     Job
 ``hw_lsu_ssp``         ``rtl/ssp``   SSIT, LFST, training and clearing
 ``hw_ram_1rw``         ``rtl/ram``   one-port RAM wrapper
 ``hw_onehot_mux``      ``rtl/lib``   AND-OR multiplexer under a one-hot select
+``hw_find_first``      ``rtl/lib``   first set bit from the bottom or the top
 ``hw_lsu_lq``          ``rtl/lq``    LQ pointers, owed bits, miss data, late
                                      port
 ``hw_lsu_lq_entry``    ``rtl/lq``    state of one LQ entry
@@ -102,6 +103,7 @@ Module                 Directory     Job
 ``hw_lsu_fwd_pipe``    ``rtl/sq``    two-stage SQ search of one load pipe
 ``hw_lsu_csb``         ``rtl/csb``   CSB entries, merge, drain, online
                                      interlock
+``hw_lsu_csb_hold``    ``rtl/csb``   CSB hold-back counters and ready flags
 ``hw_lsu_csb_search``  ``rtl/csb``   two-stage CSB search of one load pipe
 ``hw_lsu_ld_pipe``     ``rtl/pipe``  one load pipe, L0 to L4
 ``hw_lsu_st_pipe``     ``rtl/pipe``  one store address pipe, S0 to S3
@@ -232,15 +234,16 @@ forwarding result, the invalidation input, and the flush and ROB head of the
 cycle. The terms are kept apart because the L1D response arrives at half the
 cycle and the replay request that S3 forms from it must reach the ROB ports
 in the same cycle. An invalidation counts against a pass here when it
-matches the load's line in L2 or L3 and the load is not at the ROB head.
+matches the load's line in L2 or L3 and the load is not at the ROB head in
+its L3 cycle.
 
 ==== ========================= ================================================
 Term Fields of ``ld_take_t``   True when
 ==== ========================= ================================================
 A    ``!valid | take``         L3 holds no live load pass (none, killed by the
-                               flush of L3, or a split load half), or one of
-                               rules 1 to 6 gives done or ``WAIT_MISS`` and no
-                               invalidation counts against the pass
+                               flush of L3, or a split load half), or rule 6
+                               chooses the outcome and no invalidation counts
+                               against the pass
 B    ``take_rsp``              none of rules 1 to 6 applies, the L1D response
                                is due (request sent and not killed in L2) and
                                no invalidation counts against the pass

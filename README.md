@@ -292,8 +292,10 @@ wires. Later commits changed the RTL in small ways that were not synthesized
 at full size: the merged branches of the split sequencer, the event
 counters' flush rule, the head-busy flag of an SC that fails before its
 request, the SQ search of a load held by a barrier, the widths of the
-retire count ports, assertion lines and the S3 replay request prepared for
-each outcome of the two L3 loads. The layout runs below took the
+retire count ports, assertion lines, the S3 replay request prepared for
+each outcome of the two L3 loads, and the move of the picks to a shared
+find-first module and of the CSB hold-back to a module of its own, neither
+of which changes a logic function. The layout runs below took the
 RTL of commit a4e502f at reduced sizes, which has the merged split
 sequencer branches but none of the other changes. `make gls` was run on
 both that netlist and a netlist of the release RTL at the same sizes.
@@ -642,16 +644,22 @@ Each entry below is one known issue, with its reason.
 16. A replay request for a load that the ROB would retire in the same cycle
     is covered by a rule on the ROB (*Headway-LSU Interface Specification*,
     Section 3.6), which the testbench ROB keeps. The RVTSO case is run by
-    `s2_inval_window` and `replay_retire_window`, and `replay_retire_broken`
-    shows that the protocol checker reports a ROB that breaks the rule. The
-    RVWMO case is not reached. `replay_retire_window` names a marked load
-    after an LR result and after miss data of an older load, and in both the
-    request comes in the cycle in which the older load writes back. The
-    testbench ROB retires an operation from the cycle after its writeback,
-    so it never means to retire the marked load in the request cycle. The
-    test fails on RVWMO for that reason and is listed in
-    `dv/tests/known_issues.txt`. A ROB that retires an operation in the cycle
-    of its writeback is not excluded by the interface and is not modelled.
+    `s2_inval_window` and `replay_retire_window`. The RVWMO request for a
+    marked load comes in the cycle in which an older load writes back on the
+    late port, and `replay_retire_window` reaches it in its two rounds with
+    miss data, with a testbench ROB that retires the older load in that
+    cycle (`retire_at_completion`). An LR result cannot be counted in its
+    writeback cycle, so the two LR rounds check the request and the flush
+    only. `replay_retire_broken` shows on both builds that the protocol
+    checker reports a ROB that breaks the rule. The LSU lets the ROB count
+    only a store completion and the miss data of a load that does not cross
+    a doubleword in their own cycle. The LQ marks an entry finished one
+    cycle after a pipe-port writeback, an ordering unit result or a head
+    completion, and a ROB that retires those in their own cycle fails
+    `a_retire_undone`. The random and litmus tests listed with
+    `+RETIRE_AT_COMPLETION` let the testbench ROB and the litmus harts plan
+    such operations before they complete, in the given share of their
+    decisions.
     The flush that follows a request within *F* = 8 cycles is asserted in
     every top-level and litmus test except `squash_random` and
     `squash_cross_page`, which hold each flush until the load has written
@@ -669,10 +677,15 @@ Each entry below is one known issue, with its reason.
     value is not seen. `reset_traffic` skips its check that the L1D reads as
     offline after a reset when the L1D went idle within two cycles of the
     reset ending, which happened in 3 of 82 seeds of the release soak.
-19. A release reading of the RTL left these points open: four files pass
-    600 lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_csb.sv`,
-    `hw_lsu_ld_pipe.sv`, 660 to 790 lines with comments and assertions), the
-    picks have four separate find-first implementations, some combinational
-    modules carry a clock and reset for their assertions only, and the port
-    indentation and the case of local parameters are not uniform across
-    files.
+19. A release reading of the RTL left these points open. Four files pass 600
+    lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_ld_pipe.sv` and
+    `hw_lsu_order.sv`, 610 to 790 lines with comments and assertions). The
+    RVTSO head window of the LQ search picks the oldest of its four entries
+    with a loop of its own rather than with the shared find-first module
+    (`hw_find_first`). The combinational modules (the LQ and SQ picks, the
+    DTLB port, `hw_onehot_mux` and `hw_find_first`) carry a clock and reset
+    for their assertions only. `hw_lsu.sv` and `hw_lsu_ld_pipe.sv` indent
+    their ports and instance connections by two spaces where the other files
+    use four, and `hw_lsu_lq.sv` and `hw_lsu_lq_search.sv` keep their local
+    parameters in upper case (`LANES`, `LANE_W`, `TSO`, `CANDS`) where the
+    other modules use UpperCamel case.
