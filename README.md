@@ -605,8 +605,15 @@ Each entry below is one known issue, with its reason.
     as a free input. The SQ proofs take plain stores only, and the LQ and SQ
     proofs take ROB ids without gaps. The proofs read the RTL with
     `SYNTHESIS` defined, so the RTL's own concurrent assertions run only in
-    simulation. An SQ of 4 or 8 entries does not elaborate, because the LQ
-    keeps a fault cause in an SQ index field, so the proofs use an SQ of 9.
+    simulation. The proofs use an SQ of 9 entries. An SQ of 4 or 8 entries
+    elaborates, and `smoke` passes on the RVWMO build with an SQ of 8 at the
+    other layout sizes (the `rtl-test` target of `dv/gls` with `SIZES` set),
+    but neither size has been proven. An SQ of 4 does not run, because
+    `sq_ptr_add` cuts its count to the 2-bit index, so an advance by four
+    entries is lost and `a_live_window` fails in `smoke`. With the count
+    widened by one bit `smoke` passes, but that change is not in the RTL.
+    The testbench also needs `-Wno-UNSIGNED` at that size, because an SQ as
+    deep as the dispatch width makes one of its size checks constant.
 13. Coverage counts Verilator's line points, one per straight-line block
     (about 440 per build for about 7,700 lines of RTL), and its branch
     points. Continuous assignments have no point, and there is no expression
@@ -680,17 +687,15 @@ Each entry below is one known issue, with its reason.
     value is not seen. `reset_traffic` skips its check that the L1D reads as
     offline after a reset when the L1D went idle within two cycles of the
     reset ending, which happened in 3 of 82 seeds of the release soak.
-19. A release reading of the RTL left these points open. Four files pass
-    600 lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_ld_pipe.sv`
-    and `hw_lsu_order.sv`, 610 to 780 lines with comments and assertions).
-    The LQ keeps a fault cause and a CSB index in the field of an SQ pointer
-    (item 12). The RVTSO head window of the LQ search picks the oldest of
-    its four entries with a loop of its own rather than with the shared
-    find-first module (`hw_find_first`). The combinational modules (the LQ
-    and SQ picks, the DTLB port, `hw_onehot_mux` and `hw_find_first`) carry
-    a clock and reset for their assertions only. `hw_lsu.sv` and
-    `hw_lsu_ld_pipe.sv` indent their ports and instance connections by two
-    spaces where the other files use four, and `hw_lsu_lq.sv` and
-    `hw_lsu_lq_search.sv` keep their local parameters in upper case
-    (`LANES`, `LANE_W`, `TSO`, `CANDS`) where the other modules use
-    UpperCamel case.
+19. A release reading of the RTL left these points open. Four files pass 600
+    lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_ld_pipe.sv` and
+    `hw_lsu_order.sv`, 610 to 790 lines with comments and assertions). The
+    RVTSO head window of the LQ search picks the oldest of its four entries
+    with a loop of its own rather than with the shared find-first module
+    (`hw_find_first`). The combinational modules (the LQ and SQ picks, the
+    DTLB port, `hw_onehot_mux` and `hw_find_first`) carry a clock and reset
+    for their assertions only. `hw_lsu.sv` and `hw_lsu_ld_pipe.sv` indent
+    their ports and instance connections by two spaces where the other files
+    use four, and `hw_lsu_lq.sv` and `hw_lsu_lq_search.sv` keep their local
+    parameters in upper case (`LANES`, `LANE_W`, `TSO`, `CANDS`) where the
+    other modules use UpperCamel case.
