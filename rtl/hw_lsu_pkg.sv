@@ -656,7 +656,7 @@ package hw_lsu_pkg;
 
   function automatic lq_ptr_t lq_ptr_add(lq_ptr_t ptr, int unsigned n);
     logic [LQ_IDX_W:0] sum;
-    sum = {1'b0, ptr.idx} + LQ_IDX_W'(n);
+    sum = {1'b0, ptr.idx} + (LQ_IDX_W + 1)'(n);
     lq_ptr_add = ptr;
     if (sum >= (LQ_IDX_W + 1)'(LQ_DEPTH)) begin
       lq_ptr_add.idx  = LQ_IDX_W'(sum - (LQ_IDX_W + 1)'(LQ_DEPTH));
@@ -668,7 +668,7 @@ package hw_lsu_pkg;
 
   function automatic sq_ptr_t sq_ptr_add(sq_ptr_t ptr, int unsigned n);
     logic [SQ_IDX_W:0] sum;
-    sum = {1'b0, ptr.idx} + SQ_IDX_W'(n);
+    sum = {1'b0, ptr.idx} + (SQ_IDX_W + 1)'(n);
     sq_ptr_add = ptr;
     if (sum >= (SQ_IDX_W + 1)'(SQ_DEPTH)) begin
       sq_ptr_add.idx  = SQ_IDX_W'(sum - (SQ_IDX_W + 1)'(SQ_DEPTH));

@@ -608,12 +608,13 @@ Each entry below is one known issue, with its reason.
     simulation. The proofs use an SQ of 9 entries. An SQ of 4 or 8 entries
     elaborates, and `smoke` passes on the RVWMO build with an SQ of 8 at the
     other layout sizes (the `rtl-test` target of `dv/gls` with `SIZES` set),
-    but neither size has been proven. An SQ of 4 does not run, because
-    `sq_ptr_add` cuts its count to the 2-bit index, so an advance by four
-    entries is lost and `a_live_window` fails in `smoke`. With the count
-    widened by one bit `smoke` passes, but that change is not in the RTL.
-    The testbench also needs `-Wno-UNSIGNED` at that size, because an SQ as
-    deep as the dispatch width makes one of its size checks constant.
+    but neither size has been proven. An SQ of 4 used to lose an advance by
+    four entries, because `sq_ptr_add` cut its count to the 2-bit index.
+    The pointer adders now take a count one bit wider than the index, and
+    `smoke` passed on an SQ of 4 with that change before it was merged,
+    but the testbench needs `-Wno-UNSIGNED` at that size (an SQ as deep as
+    the dispatch width makes one of its size checks constant), so no
+    target runs an SQ of 4.
 13. Coverage counts Verilator's line points, one per straight-line block
     (about 440 per build for about 7,700 lines of RTL), and its branch
     points. Continuous assignments have no point, and there is no expression
