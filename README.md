@@ -285,31 +285,29 @@ value must equal Spike's.
 
 ### Synthesis
 
-Synthesis was run by `make synth` (`make -C syn synth BUILD=...`) on commit
-0dd5436, with each unit kept as its own module so that the report counts
-cells per unit. The timing is before placement, with ideal clocks and no
-wires. Later commits changed the RTL in small ways that were not synthesized
-at full size: the merged branches of the split sequencer, the event
-counters' flush rule, the head-busy flag of an SC that fails before its
-request, the SQ search of a load held by a barrier, the widths of the
-retire count ports, assertion lines, the S3 replay request prepared for
-each outcome of the two L3 loads, and the move of the picks to a shared
-find-first module and of the CSB hold-back to a module of its own, neither
-of which changes a logic function. The layout runs below took the
-RTL of commit a4e502f at reduced sizes, which has the merged split
-sequencer branches but none of the other changes. `make gls` was run on
-both that netlist and a netlist of the release RTL at the same sizes.
+Synthesis was run by `make -C syn synth BUILD=...` on commit 2945c34, with
+`RUN=place` so that the placement run below could start from the same
+netlist, and with each unit kept as its own module so that the report
+counts cells per unit. The timing is before placement, with ideal clocks and
+no wires. Later commits changed the RTL without a synthesis at full size:
+the S3 replay request prepared for each outcome of the two L3 loads, a
+FENCE that waits for the L1D to come online, the typed link field of the LQ
+entry, pointer adders with a count one bit wider, and the move of the picks
+to a shared find-first module and of the CSB hold-back to a module of its
+own. The layout runs below took the RTL of commit a4e502f at reduced sizes.
+`make gls` was run on that netlist and on a netlist of the release 1.0 RTL
+at the same sizes.
 
 | Figure | RVWMO | RVTSO |
 |---|---|---|
-| Cells | 529,088 | 495,054 |
+| Cells | 528,076 | 495,164 |
 | Flops | 38,769 | 38,583 |
-| Area, with the four RAM macros | 76,049 um2 | 72,092 um2 |
+| Area, with the four RAM macros | 76,074 um2 | 72,039 um2 |
 | RAM macros | 4 x fakeram7_2048x39 | 4 x fakeram7_2048x39 |
-| Worst setup slack, WC, 2,500 ps | +46.1 ps (0 failing endpoints) | +78.0 ps (0 failing endpoints) |
+| Worst setup slack, WC, 2,500 ps | +36.1 ps (0 failing endpoints) | +42.1 ps (0 failing endpoints) |
 | Worst hold slack, BC | +22.2 ps | +23.7 ps |
 | Worst hold slack, WC | +16.9 ps | +20.0 ps |
-| L1D response to replay request, WC | +56.6 ps | +93.6 ps |
+| L1D response to replay request, WC | +36.1 ps | +42.1 ps |
 | Worst register to register setup slack, WC | +442.3 ps | +559.6 ps |
 
 The cells of each unit are given in the table below.
@@ -317,15 +315,15 @@ The cells of each unit are given in the table below.
 | Unit | RVWMO cells | RVTSO cells |
 |---|---|---|
 | LQ | 207,192 | 179,380 |
-| CSB | 120,163 | 113,501 |
+| CSB | 119,770 | 113,864 |
 | SQ | 117,185 | 117,896 |
-| Store-set predictor | 37,573 | 37,148 |
+| Store-set predictor | 36,973 | 36,670 |
 | Forwarding | 18,872 | 18,872 |
 | Registers and counters | 8,577 | 8,726 |
-| Load pipes (two) | 8,072 | 8,072 |
-| Ordering unit | 5,497 | 5,451 |
-| Store pipes (two) | 5,187 | 5,238 |
-| Dispatch | 731 | 731 |
+| Load pipes (two) | 7,913 | 7,913 |
+| Ordering unit | 5,432 | 5,544 |
+| Store pipes (two) | 5,223 | 5,360 |
+| Dispatch | 734 | 734 |
 
 The LQ, CSB and SQ hold 83% to 84% of the cells. The flops are close to the
 plan's 33,000, but the logic per flop is not. The LQ repeats per entry the store
@@ -347,10 +345,11 @@ every candidate there is younger than an operation that has not retired. The
 RVTSO invalidation squash picks the four oldest entries apart, masked by the
 retire count and the ROB head, beside the 64-entry pick
 (*Headway-LSU Microarchitecture Specification*, Sections 7.1, 7.2 and 9.2).
-The worst setup endpoints are now the DTLB response, with its 60% input
-budget, into the drop flag of the LQ entries. The replay request, which S3
-decides from the L1D response of its cycle, meets its input-to-output
-budget.
+The worst setup endpoints of this run are the replay request outputs, which
+S3 decides from the L1D response of its cycle, at 14 gates from the
+response. The prepared S3 request of the later commits cuts this path from
+21 to 15 levels of generic gates to `replay_rob_id_o` and from 16 to 9 to
+`replay_valid_o`, counted on the Yosys netlists before mapping.
 
 Every port has a minimum delay from a model of the neighbour's flop (a 30 ps
 clock-to-output time at the BC corner for inputs, a 10 ps hold time for
@@ -361,26 +360,18 @@ They are timed with the rest once the flow buffers the net in layout.
 
 The time of each flow step, taken from the flow's logs of this run, is given
 in the table below. Both builds ran side by side on the 8-core machine at a
-raised scheduling priority (`nice -n -10`), while the regression and other
-builds shared it.
+raised scheduling priority (`nice -n -10`), while test runs shared it.
 
 | Step | RVWMO | RVTSO |
 |---|---|---|
-| Front end (`1_1_yosys_canonicalize`) | 20 s | 17 s |
-| Yosys synthesis (`1_2_yosys`) | 77 min | 53 min |
-| of which ABC mapping | 70 min | 46 min |
-| OpenROAD database (`1_synth`) | 29 s | 38 s |
-| Timing script (`syn/timing.tcl`) | 2.7 min | 3.7 min |
+| Front end (`1_1_yosys_canonicalize`) | 10 s | 8 s |
+| Yosys synthesis (`1_2_yosys`) | 58 min | 35 min |
+| OpenROAD database (`1_synth`) | 30 s | 29 s |
+| Timing script (`syn/timing.tcl`) | 2.3 min | 2.5 min |
 
-ABC takes 87% to 91% of the Yosys time. It maps each kept unit as one
-module, and the LQ alone took 43 minutes in RVWMO and the CSB 9 to 12. This
-comes from the flow's ABC script on modules of 100,000 to 200,000 cells, not
-from a setting of this project: the slang front end, the database write and
-the timing script take under five minutes together. The earlier figure of
-2.5 to 3 hours per build was taken at normal priority on a fully loaded
-machine. No flow setting was changed. The commit before it (871de95), which
-lacked the split-access changes, gave +31.8 ps (RVWMO) and +72.1 ps (RVTSO)
-in the same run conditions.
+ABC takes most of the Yosys time. It maps each kept unit as one module, and
+the LQ and the CSB, at 100,000 to 200,000 cells each, take the longest. No
+flow setting was changed.
 
 ### Place and route
 
