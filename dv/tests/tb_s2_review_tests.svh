@@ -11,7 +11,8 @@ class tb_s2_review_tests extends tb_review_tests;
   virtual function bit handles(string test);
     case (test)
       "s2_flush_pick",
-      "s2_inval_window":
+      "s2_inval_window",
+      "s3_forward_compare":
       return 1;
       default: return 0;
     endcase
@@ -21,6 +22,7 @@ class tb_s2_review_tests extends tb_review_tests;
     case (test)
       "s2_flush_pick":   s2_flush_pick();
       "s2_inval_window": s2_inval_window();
+      "s3_forward_compare": s3_forward_compare();
       default:           tb_error($sformatf("unknown test '%s'", test));
     endcase
   endtask
@@ -404,6 +406,114 @@ class tb_s2_review_tests extends tb_review_tests;
     finish_program();
     tb_info($sformatf("%0d cases, %0d invalidation squashes, %0d held at retirement",
                       cases.size(), squashes, held));
+  endtask
+
+  // ===========================================================================
+  // Forward of the pass against the matched store
+  // ===========================================================================
+  // Stores F and S and load L share one doubleword. F has its address and
+  // data written and L forwards from it, while S resolves in cycle T + 1 (S1)
+  // with L in L2, L3 or L4 of its first pass in S2, or written back. When F
+  // is older than S, L read stale bytes and the request in S3 must name it.
+  // When F is younger than S, L read the right bytes and no request may name
+  // it. Retirement is held, so F stays in the SQ.
+
+  task automatic s3_forward_compare();
+    int f_prog[8];
+    int s_prog[8];
+    int l_prog[8];
+    int requests;
+    directed_cfg();
+    build_env();
+    env.prog.map_data_pages(env.pt, 2, 0);
+    for (int r = 0; r < 8; r++) begin
+      vaddr_t x;
+      xdata_t f_data;
+      xdata_t s_data;
+      x      = env.prog.page_va(1) + vaddr_t'(r * 64);
+      f_data = 64'h4646_0000_0000_0000 + 64'(r);
+      s_data = 64'h5353_0000_0000_0000 + 64'(r);
+      if (r < 4) begin
+        f_prog[r] = add_store(x, f_data);
+        s_prog[r] = add_store(x, s_data, 1);
+      end else begin
+        s_prog[r] = add_store(x, s_data, 1);
+        f_prog[r] = add_store(x, f_data);
+      end
+      l_prog[r] = add_load(x, 1);
+    end
+    start();
+
+    // Speculative mode, so that a trained dependence does not hold L
+    reg_write(REG_CTRL, 64'd2);
+
+    requests = 0;
+    for (int r = 0; r < 8 && !too_many_errors(); r++) begin
+      tb_review_watch l;
+      int unsigned    stage;
+      bit             stale;
+      longint         t;
+      rob_id_t        l_id;
+      rob_id_t        named;
+      xdata_t         f_data;
+      xdata_t         s_data;
+      string          what;
+      stage  = AStages[r%4];
+      stale  = r < 4;
+      f_data = 64'h4646_0000_0000_0000 + 64'(r);
+      s_data = 64'h5353_0000_0000_0000 + 64'(r);
+      what   = $sformatf("round %0d, forward from the %s store, load in %s in S2", r,
+                         stale ? "older" : "younger",
+                         (stage > 4) ? "the LQ" : $sformatf("L%0d", stage));
+      env.l1d.prewarm(env.line_of(env.prog.page_va(1) + vaddr_t'(r * 64)));
+      l                    = watch(l_prog[r], 0);
+      cfg.retire_stall_pct = 100;
+      env.disp.stop_at     = l_prog[r] + 1;
+      wait_dispatched(l_prog[r], what);
+      wait_completed(f_prog[r], "store F");
+      if (stage > 4) begin
+        void'(release_issue(l_prog[r], tb_cycle + 2));
+        wait_completed(l_prog[r], "load L");
+      end
+      l_id = rob_id_of(l_prog[r]);
+
+      // Store S0 in cycle t, S2 in t + 2 and S3 in t + 3
+      t    = tb_cycle + 8;
+      void'(release_issue(s_prog[r], t));
+      if (stage <= 4) void'(release_issue(l_prog[r], t + 2 - longint'(stage)));
+      tick_until(t + 5);
+
+      if (stage <= 4 && l.first_issue != t + 2 - longint'(stage)) begin
+        tb_error($sformatf("%s: load L issued in cycle %0d, not %0d, case not exercised", what,
+                           l.first_issue, t + 2 - longint'(stage)));
+      end
+      // The pass that a request names writes back in the flush cycle from L2
+      if (!(stale && request_in(t + 3, named)) && (l.instances == 0 || l.first_got != f_data)) begin
+        tb_error($sformatf("%s: load L first wrote back %h, not %h from F, case not exercised",
+                           what, l.first_got, f_data));
+      end
+      if (request_in(t + 3, named)) requests++;
+      if (stale) begin
+        if (!request_in(t + 3, named)) begin
+          tb_error($sformatf("%s: no replay request in S3 (cycle %0d) for load L", what, t + 3));
+        end else if (named != l_id) begin
+          tb_error($sformatf("%s: replay request in S3 names rob %0d, expected load L (rob %0d)",
+                             what, named, l_id));
+        end
+      end else if (replays_for(l_id, t) != 0) begin
+        tb_error($sformatf("%s: replay request in cycle %0d names load L, which read right bytes",
+                           what, first_replay(l_id, t)));
+      end
+
+      cfg.retire_stall_pct = 0;
+      finish_round(what, 600);
+      if (retired_ok(l, "load L") && l.value != (stale ? s_data : f_data)) begin
+        tb_error($sformatf("%s: load L retired %h, expected %h", what, l.value,
+                           stale ? s_data : f_data));
+      end
+    end
+    finish_program();
+    tb_info($sformatf("8 rounds, %0d replay requests in S3", requests));
   endtask
 
 endclass
