@@ -455,16 +455,19 @@ class tb_s2_review_tests extends tb_review_tests;
       longint         t;
       rob_id_t        l_id;
       rob_id_t        named;
+      bit             l_named;
       xdata_t         f_data;
       xdata_t         s_data;
+      string          order;
+      string          where;
       string          what;
       stage  = AStages[r%4];
       stale  = r < 4;
       f_data = 64'h4646_0000_0000_0000 + 64'(r);
       s_data = 64'h5353_0000_0000_0000 + 64'(r);
-      what   = $sformatf("round %0d, forward from the %s store, load in %s in S2", r,
-                         stale ? "older" : "younger",
-                         (stage > 4) ? "the LQ" : $sformatf("L%0d", stage));
+      order  = stale ? "older" : "younger";
+      where  = (stage > 4) ? "the LQ" : $sformatf("L%0d", stage);
+      what   = $sformatf("round %0d, forward from the %s store, load in %s in S2", r, order, where);
       env.l1d.prewarm(env.line_of(env.prog.page_va(1) + vaddr_t'(r * 64)));
       l                    = watch(l_prog[r], 0);
       cfg.retire_stall_pct = 100;
@@ -487,8 +490,9 @@ class tb_s2_review_tests extends tb_review_tests;
         tb_error($sformatf("%s: load L issued in cycle %0d, not %0d, case not exercised", what,
                            l.first_issue, t + 2 - longint'(stage)));
       end
-      // The pass that a request names writes back in the flush cycle from L2
-      if (!(stale && request_in(t + 3, named)) && (l.instances == 0 || l.first_got != f_data)) begin
+      // A pass named from L2 writes back in its flush cycle, unseen by the watch
+      l_named = request_in(t + 3, named) && (named == l_id);
+      if (!l_named && (l.instances == 0 || l.first_got != f_data)) begin
         tb_error($sformatf("%s: load L first wrote back %h, not %h from F, case not exercised",
                            what, l.first_got, f_data));
       end
