@@ -7,68 +7,68 @@
 module hw_lsu_ld_pipe
   import hw_lsu_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Issue and replay
-  input logic       issue_valid_i,
-  input ld_issue_t  issue_i,
-  input lq_replay_t replay_i,
+    // Issue and replay
+    input logic       issue_valid_i,
+    input ld_issue_t  issue_i,
+    input lq_replay_t replay_i,
 
-  // Load queue
-  output lq_ptr_t                    lq_rd_ptr_o,
-  input  lq_rd_t                     lq_rd_i,
-  input  lq_ptr_t                    lq_head_i,
-  input  logic        [LQ_DEPTH-1:0] owed_i,
-  input  lq_barrier_t                barrier_i,
-  input  pred_mode_e                 mode_i,
+    // Load queue
+    output lq_ptr_t                    lq_rd_ptr_o,
+    input  lq_rd_t                     lq_rd_i,
+    input  lq_ptr_t                    lq_head_i,
+    input  logic        [LQ_DEPTH-1:0] owed_i,
+    input  lq_barrier_t                barrier_i,
+    input  pred_mode_e                 mode_i,
 
-  // ROB
-  input rob_id_t rob_head_id_i,
-  input logic    flush_valid_i,
-  input rob_id_t flush_rob_id_i,
+    // ROB
+    input rob_id_t rob_head_id_i,
+    input logic    flush_valid_i,
+    input rob_id_t flush_rob_id_i,
 
-  // DTLB
-  output logic      dtlb_req_valid_o,
-  output dtlb_req_t dtlb_req_o,
-  input  dtlb_rsp_t dtlb_rsp_i,
-  input  logic      dtlb_refill_i,
+    // DTLB
+    output logic      dtlb_req_valid_o,
+    output dtlb_req_t dtlb_req_o,
+    input  dtlb_rsp_t dtlb_rsp_i,
+    input  logic      dtlb_refill_i,
 
-  // L1D
-  output logic        l1d_req_valid_o,
-  output l1d_ld_req_t l1d_req_o,
-  output logic        l1d_tag_valid_o,
-  output l1d_ld_tag_t l1d_tag_o,
-  input  logic        l1d_rsp_valid_i,
-  input  l1d_ld_rsp_t l1d_rsp_i,
-  input  logic        mshr_free_i,
-  input  logic        l1d_online_i,
+    // L1D
+    output logic        l1d_req_valid_o,
+    output l1d_ld_req_t l1d_req_o,
+    output logic        l1d_tag_valid_o,
+    output l1d_ld_tag_t l1d_tag_o,
+    input  logic        l1d_rsp_valid_i,
+    input  l1d_ld_rsp_t l1d_rsp_i,
+    input  logic        mshr_free_i,
+    input  logic        l1d_online_i,
 
-  // Store queue and CSB search
-  output fwd_req_t     fwd_req_o,
-  output csb_search1_t csb_search_o,
-  output ld_l2_t       l2_o,
-  output logic         l2_half_o,
-  input  fwd_result_t  fwd_result_i,
+    // Store queue and CSB search
+    output fwd_req_t     fwd_req_o,
+    output csb_search1_t csb_search_o,
+    output ld_l2_t       l2_o,
+    output logic         l2_half_o,
+    input  fwd_result_t  fwd_result_i,
 
-  // Invalidation and store address events
-  input logic       inv_valid_i,
-  input line_addr_t inv_line_i,
-  input logic       st_addr_pulse_i,
+    // Invalidation and store address events
+    input logic       inv_valid_i,
+    input line_addr_t inv_line_i,
+    input logic       st_addr_pulse_i,
 
-  // Writeback
-  output logic     wake_valid_o,
-  output preg_t    wake_pdst_o,
-  output logic     wb_valid_o,
-  output wb_t      wb_o,
-  output logic     cancel_valid_o,
-  output preg_t    cancel_pdst_o,
-  output ld_take_t l3_take_o,
-  output ld_l4_t   l4_o,
-  output logic     l4_pass_o,
+    // Writeback
+    output logic     wake_valid_o,
+    output preg_t    wake_pdst_o,
+    output logic     wb_valid_o,
+    output wb_t      wb_o,
+    output logic     cancel_valid_o,
+    output preg_t    cancel_pdst_o,
+    output ld_take_t l3_take_o,
+    output ld_l4_t   l4_o,
+    output logic     l4_pass_o,
 
-  // Split load half at the ROB head
-  output half_rsp_t half_o
+    // Split load half at the ROB head
+    output half_rsp_t half_o
 );
 
   // ===========================================================================
@@ -259,15 +259,15 @@ module hw_lsu_ld_pipe
 
   // Flush kill of every stage
   hw_lsu_flush_kill #(
-    .Stages(5)
+      .Stages(5)
   ) u_flush_kill (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .rob_head_id_i (rob_head_id_i),
-    .flush_valid_i (flush_valid_i),
-    .flush_rob_id_i(flush_rob_id_i),
-    .rob_id_i      ({l4_rob_id_q, l3_q.rob_id, l2_q.rob_id, l1_q.rob_id, lq_rd_i.rob_id}),
-    .kill_o        ({l4_flush, l3_flush, l2_flush, l1_flush, l0_kill})
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rob_head_id_i (rob_head_id_i),
+      .flush_valid_i (flush_valid_i),
+      .flush_rob_id_i(flush_rob_id_i),
+      .rob_id_i      ({l4_rob_id_q, l3_q.rob_id, l2_q.rob_id, l1_q.rob_id, lq_rd_i.rob_id}),
+      .kill_o        ({l4_flush, l3_flush, l2_flush, l1_flush, l0_kill})
   );
 
   assign l0_live   = l0_valid && !l0_kill;
@@ -314,20 +314,20 @@ module hw_lsu_ld_pipe
 
   // DTLB
   hw_lsu_dtlb_port #(
-    .Store(1'b0)
+      .Store(1'b0)
   ) u_dtlb_port (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .req_i           (l1_tlb_req_q),
-    .vpn_i           (l1_q.page),
-    .dtlb_req_valid_o(dtlb_req_valid_o),
-    .dtlb_req_o      (dtlb_req_o),
-    .dtlb_rsp_i      (dtlb_rsp_i),
-    .miss_o          (l1_tlb_miss),
-    .fault_o         (l1_tlb_fault),
-    .hit_o           (l1_tlb_hit),
-    .ppn_o           (l1_tlb_ppn),
-    .cause_o         (l1_tlb_cause)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (l1_tlb_req_q),
+      .vpn_i           (l1_q.page),
+      .dtlb_req_valid_o(dtlb_req_valid_o),
+      .dtlb_req_o      (dtlb_req_o),
+      .dtlb_rsp_i      (dtlb_rsp_i),
+      .miss_o          (l1_tlb_miss),
+      .fault_o         (l1_tlb_fault),
+      .hit_o           (l1_tlb_hit),
+      .ppn_o           (l1_tlb_ppn),
+      .cause_o         (l1_tlb_cause)
   );
 
   // A split load keeps its virtual page, from which the head finds the second page
