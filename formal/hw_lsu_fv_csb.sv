@@ -5,24 +5,24 @@
 module hw_lsu_fv_csb
   import hw_lsu_pkg::*;
 #(
-    parameter  mem_model_e  MemModel    = MM_RVWMO,
-    parameter  bit          CheckBound  = 1'b0,
-    localparam int unsigned LINE_PICK_W = 2
+    parameter  mem_model_e  MemModel   = MM_RVWMO,
+    parameter  bit          CheckBound = 1'b0,
+    localparam int unsigned LinePickW  = 2
 ) (
-    input logic                                             clk_i,
-    input logic                                             rst_ni,
-    input csb_insert_t  [CSB_INSERT_W-1:0]                  insert_raw_i,
-    input logic         [CSB_INSERT_W-1:0][LINE_PICK_W-1:0] line_pick_i,
-    input csb_search1_t [    LD_PIPES-1:0]                  search1_i,
-    input ld_l2_t       [    LD_PIPES-1:0]                  search2_i,
-    input logic         [   CSB_DEPTH-1:0]                  load_wait_i,
-    input logic                                             drain_req_i,
-    input logic                                             l1d_wr_ready_i,
-    input logic                                             l1d_done_valid_i,
-    input csb_idx_t                                         l1d_done_id_i
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input csb_insert_t  [CSB_INSERT_W-1:0]                insert_raw_i,
+    input logic         [CSB_INSERT_W-1:0][LinePickW-1:0] line_pick_i,
+    input csb_search1_t [    LD_PIPES-1:0]                search1_i,
+    input ld_l2_t       [    LD_PIPES-1:0]                search2_i,
+    input logic         [   CSB_DEPTH-1:0]                load_wait_i,
+    input logic                                           drain_req_i,
+    input logic                                           l1d_wr_ready_i,
+    input logic                                           l1d_done_valid_i,
+    input csb_idx_t                                       l1d_done_id_i
 );
 
-  localparam logic TSO = (MemModel == MM_RVTSO);
+  localparam logic Tso = (MemModel == MM_RVTSO);
 
   // Stores name one of four lines. The CSB compares lines only for
   // equality, so four lines give every relation among four entries.
@@ -36,12 +36,12 @@ module hw_lsu_fv_csb
   end
 
   // verilog_format: off
-  localparam int unsigned VISIBLE_LIMIT = 80;
-  localparam int unsigned LIFE_W        = 7;
+  localparam int unsigned VisibleLimit = 80;
+  localparam int unsigned LifeW        = 7;
   // verilog_format: on
 
   typedef logic [CSB_DEPTH-1:0] entry_vec_t;
-  typedef logic [LIFE_W-1:0] life_t;
+  typedef logic [LifeW-1:0] life_t;
 
   logic        [CSB_INSERT_W-1:0] accept;
   csb_result_t [    LD_PIPES-1:0] result;
@@ -287,7 +287,7 @@ module hw_lsu_fv_csb
       if (CheckBound) begin
         for (int e = 0; e < CSB_DEPTH; e++) begin
           if (live_q[e] && held_q[e]) begin
-            assert (32'(life_q[e]) <= VISIBLE_LIMIT);
+            assert (32'(life_q[e]) <= VisibleLimit);
           end
         end
       end
@@ -298,7 +298,7 @@ module hw_lsu_fv_csb
       // induction carries no invariant for it.
       if (wr_fire && !CheckBound) begin
         for (int f = 0; f < CSB_DEPTH; f++) begin
-          if (held_q[f] && (csb_idx_t'(f) != wr.id) && (TSO || (line_q[f] == line_q[wr.id]))) begin
+          if (held_q[f] && (csb_idx_t'(f) != wr.id) && (Tso || (line_q[f] == line_q[wr.id]))) begin
             assert (!later_q[wr.id][f]);
           end
         end
@@ -315,7 +315,7 @@ module hw_lsu_fv_csb
   // must be accepted before it or with it. Once ready it needs at most one
   // bubble and one accepting cycle per unit of work, and while held back its
   // life is no longer than its age count, which ends the hold at 63.
-  localparam int unsigned READY_LIMIT = 69;
+  localparam int unsigned ReadyLimit = 69;
 
   entry_vec_t held_back;
   entry_vec_t ready_wait;
@@ -345,29 +345,29 @@ module hw_lsu_fv_csb
     always_ff @(posedge clk_i) begin
       if (CheckBound && !init_q && rst_ni) begin
         if (held_back[e]) begin
-          assert (32'(life_q[e]) <= 32'(u_dut.u_hold.age_q[TSO?0 : e]));
+          assert (32'(life_q[e]) <= 32'(u_dut.u_hold.age_q[Tso?0 : e]));
           for (int f = 0; f < CSB_DEPTH; f++) begin
-            if (TSO && (f != e) && live_q[f]) begin
+            if (Tso && (f != e) && live_q[f]) begin
               assert (u_dut.older[e][f]);
             end
           end
         end
         for (int f = 0; f < CSB_DEPTH; f++) begin
-          if (!TSO && (f != e) && held_back[f] && live_q[e] && held_q[e] && u_dut.older[e][f]) begin
+          if (!Tso && (f != e) && held_back[f] && live_q[e] && held_q[e] && u_dut.older[e][f]) begin
             assert (32'(life_q[e]) <= 32'(u_dut.u_hold.age_q[f]));
           end
         end
         if (ready_wait[e]) begin
           assert (32'(life_q[e]) + 32'(ready_work[e]) + ((sent_work == '0) ? 1 : 0)
-                  <= READY_LIMIT + 1);
+                  <= ReadyLimit + 1);
         end
         if (in_flight[e]) begin
           assert ((wr_valid && (wr.id == csb_idx_t'(e)))
                   || (u_dut.spill_valid_q && (u_dut.spill_idx_q == csb_idx_t'(e))));
           if (u_dut.spill_valid_q && (u_dut.spill_idx_q == csb_idx_t'(e))) begin
-            assert (32'(life_q[e]) + 2 <= READY_LIMIT + 1);
+            assert (32'(life_q[e]) + 2 <= ReadyLimit + 1);
           end else begin
-            assert (32'(life_q[e]) + 1 <= READY_LIMIT + 1);
+            assert (32'(life_q[e]) + 1 <= ReadyLimit + 1);
           end
         end
       end
@@ -407,7 +407,7 @@ module hw_lsu_fv_csb
             end
           end
           if ((e != f) && u_dut.open_q[e] && u_dut.open_q[f]) begin
-            assert (!TSO && (line_q[e] != line_q[f]));
+            assert (!Tso && (line_q[e] != line_q[f]));
           end
         end
       end

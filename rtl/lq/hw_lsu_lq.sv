@@ -558,21 +558,21 @@ module hw_lsu_lq
   // The entries of one dispatch group follow the tail without a gap, so no
   // two of its slots share an index modulo the dispatch width. Each slot is
   // steered once to the lane of its index, and every entry reads its own lane.
-  localparam int unsigned LANES = DISP_WIDTH;
-  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned Lanes = DISP_WIDTH;
+  localparam int unsigned LaneW = $clog2(Lanes);
 
-  disp_alloc_t [LANES-1:0]            alloc_lane;
-  ssp_d1_t     [LANES-1:0]            d1_lane;
-  logic        [LANES-1:0][LANES-1:0] alloc_to_lane;
-  logic        [LANES-1:0][LANES-1:0] d1_to_lane;
+  disp_alloc_t [Lanes-1:0]            alloc_lane;
+  ssp_d1_t     [Lanes-1:0]            d1_lane;
+  logic        [Lanes-1:0][Lanes-1:0] alloc_to_lane;
+  logic        [Lanes-1:0][Lanes-1:0] d1_to_lane;
 
   always_comb begin
-    for (int l = 0; l < LANES; l++) begin
+    for (int l = 0; l < Lanes; l++) begin
       alloc_lane[l] = '0;
       d1_lane[l]    = '0;
       for (int s = 0; s < DISP_WIDTH; s++) begin
-        alloc_to_lane[l][s] = alloc_i[s].lq_we && (alloc_i[s].lq_ptr.idx[LANE_W-1:0] == LANE_W'(l));
-        d1_to_lane[l][s] = ssp_d1_i[s].lq_we && (ssp_d1_i[s].lq_ptr.idx[LANE_W-1:0] == LANE_W'(l));
+        alloc_to_lane[l][s] = alloc_i[s].lq_we && (alloc_i[s].lq_ptr.idx[LaneW-1:0] == LaneW'(l));
+        d1_to_lane[l][s] = ssp_d1_i[s].lq_we && (ssp_d1_i[s].lq_ptr.idx[LaneW-1:0] == LaneW'(l));
         alloc_lane[l] |= alloc_to_lane[l][s] ? alloc_i[s] : '0;
         d1_lane[l] |= d1_to_lane[l][s] ? ssp_d1_i[s] : '0;
       end
@@ -590,8 +590,8 @@ module hw_lsu_lq
     ) u_entry (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .alloc_i      (alloc_lane[i%LANES]),
-        .ssp_d1_i     (d1_lane[i%LANES]),
+        .alloc_i      (alloc_lane[i%Lanes]),
+        .ssp_d1_i     (d1_lane[i%Lanes]),
         .l2_i         (l2_i),
         .l4_i         (l4_entry),
         .l4_link_i    (l4_link),
@@ -734,7 +734,7 @@ module hw_lsu_lq
   `HW_ASSERT_KNOWN(a_fill_ready_known, fill_ready_o)
   `HW_ASSERT_NEVER(a_retire_width, retire_cnt_i > LD_RETIRE_CNT_W'(LD_RETIRE_W))
 
-  for (genvar l = 0; l < LANES; l++) begin : g_assert_lane
+  for (genvar l = 0; l < Lanes; l++) begin : g_assert_lane
     `HW_ASSERT_ONEHOT0(a_alloc_lane, alloc_to_lane[l])
     `HW_ASSERT_ONEHOT0(a_d1_lane, d1_to_lane[l])
   end
