@@ -65,7 +65,7 @@ module hw_lsu_lq_search
     output lq_squash_t                squash_o
 );
 
-  localparam logic TSO = (MemModel == MM_RVTSO);
+  localparam logic Tso = (MemModel == MM_RVTSO);
 
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
   typedef logic [LQ_IDX_W:0] lq_age_t;
@@ -207,7 +207,7 @@ module hw_lsu_lq_search
   assign inval_line_o = inval_line;
   assign inval_hit_o  = inval_line & ~rob_head_i & ~retire_i;
 
-  if (TSO) begin : g_tso
+  if (Tso) begin : g_tso
     // The oldest written-back load of the line is squashed at once. The ROB
     // head and retiring loads are left out by the pick.
     assign inval_squash = inval_line & done_i & load_i;
@@ -295,7 +295,7 @@ module hw_lsu_lq_search
 
   // Candidate 0 comes from the LQ, then one per pipe for its L2 load and one per
   // pipe for its L3 load
-  localparam int unsigned CANDS = 1 + 2 * LD_PIPES;
+  localparam int unsigned NumCandidates = 1 + 2 * LD_PIPES;
 
   typedef struct packed {
     logic      valid;
@@ -311,31 +311,31 @@ module hw_lsu_lq_search
     ssp_train_t train;
   } cand_out_t;
 
-  entry_vec_t                              candidate;
-  entry_vec_t                              any_violation;
-  entry_vec_t                              pick_req;
-  logic       [         0:0]               pick_valid;
-  entry_vec_t [         0:0]               pick;
-  lq_ptr_t    [         0:0]               pick_ptr;
-  logic                                    window_valid;
-  entry_vec_t                              window_pick;
-  lq_ptr_t                                 window_ptr;
-  logic                                    lq_pick_valid;
-  entry_vec_t                              lq_pick;
-  lq_ptr_t                                 lq_pick_ptr;
-  logic       [ST_PIPES-1:0]               store_hit;
-  logic                                    second_younger;
-  cand_t      [   CANDS-1:0]               cand;
-  lq_age_t    [   CANDS-1:0]               cand_age;
-  cand_out_t  [   CANDS-1:0]               cand_d;
-  cand_out_t  [   CANDS-1:0]               cand_q;
-  logic       [   CANDS-1:0][   CANDS-1:0] older_d;
-  logic       [   CANDS-1:0][   CANDS-1:0] older_q;
-  lq_idx_t    [   CANDS-1:0]               cand_idx_q;
-  logic       [   CANDS-1:0][ST_PIPES-1:0] cand_hit_d;
-  logic       [   CANDS-1:0][ST_PIPES-1:0] cand_hit_q;
-  sq_age_t    [ST_PIPES-1:0]               store_age_q;
-  sq_ptr_t                                 sq_head_q;
+  entry_vec_t                                        candidate;
+  entry_vec_t                                        any_violation;
+  entry_vec_t                                        pick_req;
+  logic       [              0:0]                    pick_valid;
+  entry_vec_t [              0:0]                    pick;
+  lq_ptr_t    [              0:0]                    pick_ptr;
+  logic                                              window_valid;
+  entry_vec_t                                        window_pick;
+  lq_ptr_t                                           window_ptr;
+  logic                                              lq_pick_valid;
+  entry_vec_t                                        lq_pick;
+  lq_ptr_t                                           lq_pick_ptr;
+  logic       [     ST_PIPES-1:0]                    store_hit;
+  logic                                              second_younger;
+  cand_t      [NumCandidates-1:0]                    cand;
+  lq_age_t    [NumCandidates-1:0]                    cand_age;
+  cand_out_t  [NumCandidates-1:0]                    cand_d;
+  cand_out_t  [NumCandidates-1:0]                    cand_q;
+  logic       [NumCandidates-1:0][NumCandidates-1:0] older_d;
+  logic       [NumCandidates-1:0][NumCandidates-1:0] older_q;
+  lq_idx_t    [NumCandidates-1:0]                    cand_idx_q;
+  logic       [NumCandidates-1:0][     ST_PIPES-1:0] cand_hit_d;
+  logic       [NumCandidates-1:0][     ST_PIPES-1:0] cand_hit_q;
+  sq_age_t    [     ST_PIPES-1:0]                    store_age_q;
+  sq_ptr_t                                           sq_head_q;
 
   // Training uses the younger store when both pipes hit the load
   function automatic ssit_idx_t train_store(logic [ST_PIPES-1:0] hit);
@@ -356,10 +356,11 @@ module hw_lsu_lq_search
   // candidate. Only the four oldest entries can be either, so these are
   // picked apart by a short path from the ROB ports, and the 64-entry pick
   // never sees a ROB port.
-  if (TSO) begin : g_window
+  if (Tso) begin : g_window
     entry_vec_t [LD_RETIRE_W-1:0] oldest;
     entry_vec_t                   in_window;
     logic       [LD_RETIRE_W-1:0] window_req;
+    logic       [LD_RETIRE_W-1:0] window_first;
 
     always_comb begin
       in_window = '0;
@@ -372,14 +373,21 @@ module hw_lsu_lq_search
       end
     end
 
+    hw_find_first #(
+        .Width(LD_RETIRE_W)
+    ) u_window_first (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .vec_i  (window_req),
+        .first_o(window_first)
+    );
+
     always_comb begin
       window_pick = '0;
       window_ptr  = '0;
-      for (int k = LD_RETIRE_W - 1; k >= 0; k--) begin
-        if (window_req[k]) begin
-          window_pick = oldest[k];
-          window_ptr  = lq_ptr_add(head_i, k);
-        end
+      for (int k = 0; k < LD_RETIRE_W; k++) begin
+        window_pick |= window_first[k] ? oldest[k] : '0;
+        window_ptr |= window_first[k] ? lq_ptr_add(head_i, k) : '0;
       end
     end
 
@@ -459,7 +467,7 @@ module hw_lsu_lq_search
       end
     end
 
-    for (int c = 1; c < CANDS; c++) begin
+    for (int c = 1; c < NumCandidates; c++) begin
       cand_d[c].valid           = cand[c].valid;
       cand_d[c].violation       = cand[c].violation;
       cand_d[c].train.store_idx = cand[c].store_idx;
@@ -478,8 +486,8 @@ module hw_lsu_lq_search
 
   // Age order of every pair, so that S3 only masks and selects
   always_comb begin
-    for (int c = 0; c < CANDS; c++) begin
-      for (int d = 0; d < CANDS; d++) begin
+    for (int c = 0; c < NumCandidates; c++) begin
+      for (int d = 0; d < NumCandidates; d++) begin
         older_d[c][d] = cand_age[c] < cand_age[d];
       end
     end
@@ -496,7 +504,7 @@ module hw_lsu_lq_search
   end
 
   always_ff @(posedge clk_i) begin
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < NumCandidates; c++) begin
       cand_idx_q[c] <= cand[c].idx;
     end
   end
@@ -522,22 +530,22 @@ module hw_lsu_lq_search
   // The L2 candidates are in L3 now and the L3 candidates in L4. A pass that
   // parks or waits for the ROB head took no data and searches again or runs at
   // the head. A candidate that a flush kills in this cycle needs no request.
-  localparam int unsigned OUTCOMES = 1 << LD_PIPES;
+  localparam int unsigned Outcomes = 1 << LD_PIPES;
 
   typedef logic [LD_PIPES-1:0] outcome_t;
 
-  logic       [   CANDS-1:0]            cand_valid;
-  rob_id_t    [   CANDS-1:0]            cand_rob_id;
-  logic       [   CANDS-1:0]            took_data;
-  outcome_t                             l3_took;
-  logic       [   CANDS-1:0]            pass_fwd;
-  sq_ptr_t    [   CANDS-1:0]            pass_fwd_ptr;
-  sq_age_t    [   CANDS-1:0]            pass_fwd_age;
-  logic       [   CANDS-1:0]            violates;
-  logic       [   CANDS-1:0]            ready;
-  logic       [OUTCOMES-1:0][CANDS-1:0] keep_by;
-  logic       [OUTCOMES-1:0][CANDS-1:0] win_by;
-  lq_squash_t [OUTCOMES-1:0]            squash_by;
+  logic       [NumCandidates-1:0]                    cand_valid;
+  rob_id_t    [NumCandidates-1:0]                    cand_rob_id;
+  logic       [NumCandidates-1:0]                    took_data;
+  outcome_t                                          l3_took;
+  logic       [NumCandidates-1:0]                    pass_fwd;
+  sq_ptr_t    [NumCandidates-1:0]                    pass_fwd_ptr;
+  sq_age_t    [NumCandidates-1:0]                    pass_fwd_age;
+  logic       [NumCandidates-1:0]                    violates;
+  logic       [NumCandidates-1:0]                    ready;
+  logic       [     Outcomes-1:0][NumCandidates-1:0] keep_by;
+  logic       [     Outcomes-1:0][NumCandidates-1:0] win_by;
+  lq_squash_t [     Outcomes-1:0]                    squash_by;
 
   // The L1D response reaches an L2 candidate's flag only through the rsp term
   always_comb begin
@@ -569,10 +577,10 @@ module hw_lsu_lq_search
   // in parallel with the L1D response and adds one gate to the keep term.
   always_comb begin
     violates[0] = 1'b1;
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < NumCandidates; c++) begin
       pass_fwd_age[c] = sq_age(pass_fwd_ptr[c], sq_head_q);
     end
-    for (int c = 1; c < CANDS; c++) begin
+    for (int c = 1; c < NumCandidates; c++) begin
       violates[c] = 1'b0;
       for (int q = 0; q < ST_PIPES; q++) begin
         violates[c] |= cand_hit_q[c][q]
@@ -585,11 +593,11 @@ module hw_lsu_lq_search
   // S2 takes no flush, so that the ROB ports stay off the pick. The loads that
   // a flush kills are the youngest, so a killed S2 winner had no live candidate
   // older than it. S3 drops it on the flush of this cycle or of the one before.
-  logic [CANDS-1:0] killed;
+  logic [NumCandidates-1:0] killed;
 
   hw_lsu_flush_kill #(
-      .Stages  (CANDS),
-      .KillPrev({CANDS{1'b1}})
+      .Stages  (NumCandidates),
+      .KillPrev({NumCandidates{1'b1}})
   ) u_flush_kill (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -601,7 +609,7 @@ module hw_lsu_lq_search
   );
 
   always_comb begin
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < NumCandidates; c++) begin
       cand_valid[c]  = cand_q[c].valid;
       cand_rob_id[c] = cand_q[c].rob_id;
       ready[c]       = cand_valid[c] && violates[c] && !killed[c];
@@ -611,13 +619,13 @@ module hw_lsu_lq_search
   // Request for each outcome of the L2 candidates' passes, bit p of the
   // outcome standing for the took-data flag of pipe p
   always_comb begin
-    for (int o = 0; o < OUTCOMES; o++) begin
+    for (int o = 0; o < Outcomes; o++) begin
       keep_by[o]             = ready & took_data;
       keep_by[o][LD_PIPES:1] = ready[LD_PIPES:1] & outcome_t'(o);
 
-      for (int c = 0; c < CANDS; c++) begin
+      for (int c = 0; c < NumCandidates; c++) begin
         win_by[o][c] = keep_by[o][c];
-        for (int d = 0; d < CANDS; d++) begin
+        for (int d = 0; d < NumCandidates; d++) begin
           if ((d != c) && keep_by[o][d] && !older_q[c][d]) begin
             win_by[o][c] = 1'b0;
           end
@@ -626,7 +634,7 @@ module hw_lsu_lq_search
 
       squash_by[o]       = '0;
       squash_by[o].valid = keep_by[o] != '0;
-      for (int c = 0; c < CANDS; c++) begin
+      for (int c = 0; c < NumCandidates; c++) begin
         if (win_by[o][c]) begin
           squash_by[o].rob_id |= cand_q[c].rob_id;
           squash_by[o].violation |= cand_q[c].violation;
@@ -645,15 +653,15 @@ module hw_lsu_lq_search
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic       [CANDS-1:0] keep;
-  logic       [CANDS-1:0] win;
-  entry_vec_t             flush_hit;
-  entry_vec_t             eligible;
-  logic                   older_eligible;
-  logic                   prev_flush_q;
-  rob_id_t                prev_flush_id_q;
-  rob_id_t                prev_head_id_q;
-  logic                   squash_killed;
+  logic       [NumCandidates-1:0] keep;
+  logic       [NumCandidates-1:0] win;
+  entry_vec_t                     flush_hit;
+  entry_vec_t                     eligible;
+  logic                           older_eligible;
+  logic                           prev_flush_q;
+  rob_id_t                        prev_flush_id_q;
+  rob_id_t                        prev_head_id_q;
+  logic                           squash_killed;
 
   // Keep and win of the outcome that the L1D responses selected
   assign keep = keep_by[l3_took];
