@@ -681,13 +681,7 @@ Each entry below is one known issue, with its reason.
     reset ending, which happened in 3 of 82 seeds of the release soak.
 19. A release reading of the RTL left these points open. Four files pass 600
     lines (`hw_lsu_lq.sv`, `hw_lsu_lq_search.sv`, `hw_lsu_ld_pipe.sv` and
-    `hw_lsu_order.sv`, 610 to 790 lines with comments and assertions). The
-    RVTSO head window of the LQ search picks the oldest of its four entries
-    with a loop of its own rather than with the shared find-first module
-    (`hw_find_first`). The combinational modules (the LQ and SQ picks, the
-    DTLB port, `hw_onehot_mux` and `hw_find_first`) carry a clock and reset
-    for their assertions only. `hw_lsu.sv` and `hw_lsu_ld_pipe.sv` indent
-    their ports and instance connections by two spaces where the other files
-    use four, and `hw_lsu_lq.sv` and `hw_lsu_lq_search.sv` keep their local
-    parameters in upper case (`LANES`, `LANE_W`, `TSO`, `CANDS`) where the
-    other modules use UpperCamel case.
+    `hw_lsu_order.sv`, 610 to 784 lines with comments and assertions). The
+    combinational modules (the LQ and SQ picks, the DTLB port,
+    `hw_onehot_mux` and `hw_find_first`) carry a clock and reset for their
+    assertions only.
