@@ -420,6 +420,57 @@ or unparsed file, a missing port delay or a missing reset check. `PLACE_ODB`
 names another database of the run, and one taken from clock tree synthesis
 on is timed with its propagated clock.
 
+The full-size RVWMO build was placed once, on commit 2945c34, which has
+none of the RTL changes listed under Synthesis. It ran as `make place` runs
+it, in two parts: `make -C syn synth RUN=place` and then the flow's `place`
+step with the report (`make -C syn place-report`), at a raised priority with
+nothing else large on the machine. The RVTSO build has not been placed. The
+figures, read by the report script from the run's database, reports and
+logs, are given in the table below.
+
+| Figure | RVWMO, full size, placed |
+|---|---|
+| Cells without taps, flops, macros | 523,573, 38,193, 4 x fakeram7_2048x39 |
+| Die and core area, utilization | 154,687 um2 and 151,439 um2, 51.0% |
+| Worst setup slack, WC, and total negative slack | -1,165.7 ps, -126,539 ps |
+| Worst hold slack, BC and WC | +31.2 ps, +66.7 ps |
+| Reset recovery and removal, 8,278 checks | +824.3 ps and +121.7 ps at worst |
+| Pins over the 320 ps slew limit | 263, the worst 2,455 ps in load pipe 1 |
+| Peak memory | 6.6 GB, in global placement |
+
+The worst setup path of each unit's path group at WC is given in the table
+below. Every failing path ends in the S2 candidate flops of the violation
+search (`u_search.cand_q`) or at the replay request outputs, apart from one
+SQ path.
+
+| Path group | Slack | From | To |
+|---|---|---|---|
+| Inputs | -1,165.7 ps | `l1d_inv_line_i` | S2 candidate of the violation search |
+| Clock, between units | -758.3 ps | CSB `l1d_online_o` | S2 candidate of the violation search |
+| Outputs | -591.1 ps | `l1d_ld_rsp_i` | `replay_rob_id_o` |
+| LQ | -539.6 ps | LQ head pointer | S2 candidate of the violation search |
+| SQ | -12.3 ps | SQ drain head select | SQ entry valid |
+| Store-set predictor | +438.5 ps | D1 slot | SSIT macro enable |
+| CSB | +689.8 ps | entry valid | L1D write data |
+| Ordering unit | +1,052.0 ps | late result valid | head completion |
+| Load pipes | +1,188.2 ps | L3 stage | L4 data |
+
+The invalidation path spends 380 ps on the wire from the port to the LQ and
+then runs the line compare of 64 entries and the S2 pick in the same cycle.
+The 64-entry S2 pick fed by the LQ head and the L1D online flag fails by
+540 to 760 ps with wires, where synthesis without wires gave +442 ps. The
+replay outputs fail on the RTL before the prepared S3 request. The time of
+each step is given in the table below.
+
+| Step | Time |
+|---|---|
+| Synthesis (`1_2_yosys`) | 58 min |
+| Floorplan (`2_1` to `2_4`) | 18 min |
+| Global placement (`3_1` and `3_3`) | 86 min |
+| Repair of the design (`3_4`) | 22 min |
+| Detailed placement (`3_5`) | 27 min |
+| Report (`make -C syn place-report`) | 3.5 min |
+
 `make gls` takes the synthesized netlist of the layout run
 (`1_2_yosys.v`, or `GLS_NETLIST`) and fails when it or a cell model is
 missing. This netlist has none of the buffers and resized cells of
@@ -479,7 +530,7 @@ table below.
 | Clock skew after global routing, setup and hold | 111.9 ps and 116.7 ps | `make pnr` |
 | Global route wire length | 1,211,334 um | `make pnr` |
 | Detailed routing, router violations, routed slack | not reached | `make pnr` |
-| Worst WC setup and BC hold slack, full size, placed | not run | `make place` |
+| Worst WC setup and BC hold slack, full size, placed | -1,165.7 ps and +31.2 ps (RVWMO, table below) | `make place` |
 
 Each flow step's time and peak memory in the second run are given in the
 table below. Synthesis was taken from the first run, whose netlist is the
@@ -511,10 +562,16 @@ Each entry below is one known issue, with its reason.
    that entry is not at the ROB head, so the younger marked loads that
    overlap it are replayed early.
 2. Timing is met at full size before placement only, with ideal clocks and
-   no wires (Synthesis). The worst setup endpoints take the DTLB response,
-   with its 60% input budget, into the drop flag of each LQ entry, with
-   46.1 ps of slack in RVWMO. `make place`, which times the full size with
-   placement parasitics, has not been run.
+   no wires (Synthesis). The one full-size placement, of the RVWMO build on
+   the RTL before the prepared S3 request, fails WC setup by 1,165.7 ps
+   (Place and route). Every failing path but one ends in the S2 candidate
+   flops of the violation search (from the invalidation line input, the LQ
+   head and the L1D online flag) or at the replay request outputs, and 263
+   pins exceed the slew limit. The cure, not yet made, is to take the
+   invalidation compare and the 64-entry S2 pick apart across a flop
+   boundary, which changes the cycle in which an invalidation squash is
+   found and needs the interface rules of Section 4.6 reviewed first. The
+   RVTSO build has not been placed.
 3. `make pnr` does not pass after two layout runs at the reduced sizes
    (Place and route). The best run reached global routing with a WC setup
    slack of -90.6 ps (-81.6 ps after clock tree synthesis) on the replay
