@@ -6,30 +6,30 @@
 Headway-LSU Design Review Findings
 ==================================
 
-The architecture plan was reviewed before design work began. The reviewers
-had no part in the plan and were given only the requirements and the plan.
-They worked concrete cases through it step by step, and each finding below is
-a failing case that they could show. A second reading of the plan found the
+The architecture plan was reviewed before design work began. The reviewers had
+no part in the plan and were given only the requirements and the plan. They
+worked concrete cases through it step by step, and each finding below is a
+failing case that they could show. A second reading of the plan found the
 cases DR-15 to DR-20. Every later change to the architecture is reviewed in
 the same way and adds its rows here. The review of the change that lets the
 CSB hold entries back and, in the RVWMO build, drain out of order found the
-cases numbered from CSB-1 on. The review of the change that
-takes the ROB ports off the S2 pick of the violation search, and in the RVTSO
-build picks the four oldest LQ entries apart, found the cases numbered from
-S2-1 on. The review of the RTL before release found the cases numbered from
-RR-1 on. The review of the change that forms the S3 replay request for each
-outcome of the two L3 load passes, and lets their took-data flags only
-select, found the cases numbered from S3-1 on. A killed load reported as the violator, a killed LQ candidate beside
-an older spared load in L2, L3 or L4 or in the LQ, and a flush in S2 followed
-by a flush in S3 found no fault and are run by ``dv test s2_flush_pick``. The
-RVTSO window with fewer than four valid entries, with a retire count of four,
-with a candidate at the ROB head and across the LQ head wrap found none apart
-from S2-1 and is run by ``dv test s2_inval_window``. Head advance, retirement
-and a flush in one cycle, an entry freed in S2 and allocated again in S3, a
-split load half in S3, miss data or a late result killed in its cycle, an
-invalidation squash with a store violation in one cycle, and two store pipes
-that match different loads were worked through the rules only and found no
-fault.
+cases numbered from CSB-1 on. The review of the change that takes the ROB
+ports off the S2 pick of the violation search, and in the RVTSO build picks
+the four oldest LQ entries apart, found the cases numbered from S2-1 on. The
+review of the RTL before release found the cases numbered from RR-1 on. The
+review of the change that forms the S3 replay request for each outcome of the
+two L3 load passes, and lets their took-data flags only select, found the
+cases numbered from S3-1 on. A killed load reported as the violator, a killed
+LQ candidate beside an older spared load in L2, L3 or L4 or in the LQ, and a
+flush in S2 followed by a flush in S3 found no fault and are run by ``dv test
+s2_flush_pick``. The RVTSO window with fewer than four valid entries, with a
+retire count of four, with a candidate at the ROB head and across the LQ head
+wrap found none apart from S2-1 and is run by ``dv test s2_inval_window``.
+Head advance, retirement and a flush in one cycle, an entry freed in S2 and
+allocated again in S3, a split load half in S3, miss data or a late result
+killed in its cycle, an invalidation squash with a store violation in one
+cycle, and two store pipes that match different loads were worked through the
+rules only and found no fault.
 
 The findings, their fixes and the tests that cover them are listed in the
 table below. Section numbers in the fix column without a document title are
