@@ -156,13 +156,13 @@ make target named in each row. The target tests are also pass criteria of
 | Target 3: loads with a false wait | at most 2% | 0.000% | 0.000% | `make test` (`target3_store_sets`) |
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
-| Tests (top level, unit and litmus) | all pass | 228 of 229 pass, `replay_retire_window` fails (Known issues, item 16) | 230 pass | `make test` |
-| RTL line points hit, both builds | at least 90% | 457 of 457 (100.0%) | 455 of 455 (100.0%) | `make coverage` |
-| RTL branch points hit, both builds | at least 90% | 522 of 525 (99.4%) | 520 of 524 (99.2%) | `make coverage` |
+| Tests (top level, unit and litmus) | all pass | 252 pass | 252 pass | `make test` |
+| RTL line points hit, both builds | at least 90% | 454 of 454 (100.0%) | 452 of 452 (100.0%) | `make coverage` |
+| RTL branch points hit, both builds | at least 90% | 520 of 523 (99.4%) | 516 of 520 (99.2%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 326 of 327 hit, 1 excluded | 327 of 328 hit | `make coverage` (Known issues, item 13) |
 | Formal proofs at small sizes | the five properties | 13 proofs, 3 cover checks and the elaboration check pass, property 5 per unit (Known issues, item 12) | | `make formal` |
-| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 34 killed, none waived, survived or not run | | `make mutants` |
-| `.ci/run` on the 8-core machine | half an hour | 15 min 47 s (formal 293 s, test 555 s, mutants 725 s) | | `.ci/run` |
+| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 36 killed, none waived, survived or not run | | `make mutants` |
+| `.ci/run` on the 8-core machine | half an hour | 23 min 2 s (formal 396 s, test 889 s, mutants 984 s) | | `.ci/run` |
 | Murphi message model, with the CSB hold-back and drain | no error | 182,369 states, 12 s | 83,758 states, 6 s | `make model` |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 59 s | `make model` |
 
@@ -676,13 +676,16 @@ Each entry below is one known issue, with its reason.
     atomic response in the cycle its request is accepted, the ordering
     unit's writeback state held by the late port, a write of the reserved
     mode value 3 and, in RVTSO, a flush that kills all 48 SQ entries.
-14. `.ci/run` took 15 minutes 47 seconds on the 8-core machine, on a clean
-    clone with an empty HOME, with nothing else running, and the targets
-    used 111 minutes of processor time. A run of the same targets beside the
-    global and detailed routing of a layout took 32 minutes 34 seconds, past
-    the half-hour aim, so a busy machine can still miss it. The mutants are
-    the longest target (725 s for 34 rows), and the test models, built with
-    coverage, take about 1.7 times as long to run as models without it.
+14. `.ci/run` took 23 minutes 2 seconds on the 8-core machine, on a clean
+    clone with an empty HOME and nothing else large running, and the targets
+    used 169 minutes of processor time. The tests with the retirement in the
+    completion cycle and the replay pick tests added about 50 minutes of
+    processor time since the 15 minutes 47 seconds of the release. A run of
+    the release's targets beside the routing of a layout took 32 minutes
+    34 seconds, past the half-hour aim, so a busy machine can still miss it.
+    The mutants are the longest target (984 s for 36 rows), and the test
+    models, built with coverage, take about 1.7 times as long to run as
+    models without it.
 15. The Murphi message model releases held-back CSB entries at any time, so
     the hold-back counters, the 80-cycle bound, the write registers, the L1D
     going offline, byte masks and the reuse delay are not modelled. In RVTSO
