@@ -678,9 +678,9 @@ Each entry below is one known issue, with its reason.
     mode value 3 and, in RVTSO, a flush that kills all 48 SQ entries.
 14. `.ci/run` took 23 minutes 2 seconds on the 8-core machine, on a clean
     clone with an empty HOME and nothing else large running, and the targets
-    used 169 minutes of processor time. The tests with the retirement in the
-    completion cycle and the replay pick tests added about 50 minutes of
-    processor time since the 15 minutes 47 seconds of the release. A run of
+    used 169 minutes of processor time, against 15 minutes 47 seconds and
+    111 minutes at the release, before the tests with retirement in the
+    completion cycle, the replay pick tests and two mutant rows. A run of
     the release's targets beside the routing of a layout took 32 minutes
     34 seconds, past the half-hour aim, so a busy machine can still miss it.
     The mutants are the longest target (984 s for 36 rows), and the test
