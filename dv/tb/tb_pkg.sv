@@ -123,6 +123,11 @@ package tb_pkg;
     return shown;
   endfunction
 
+  // A store's completion or a load's miss data, shown in this cycle
+  function automatic logic tb_completion_shown(logic store, rob_id_t id, tb_sample_t s);
+    return store ? tb_store_shown(id, s) : tb_late_shown(id, s);
+  endfunction
+
   // Retirement stops at the first open operation that shows no completion in
   // the cycle, and short of a load named by the replay request of the cycle,
   // so the retire counts follow the LSU outputs combinationally
@@ -136,8 +141,7 @@ package tb_pkg;
     stopped = 1'b0;
     for (int k = 0; k < RETIRE_OPS; k++) begin
       if (k >= int'(plan.ops)) stopped = 1'b1;
-      if (plan.open[k] && !(plan.holds_lq[k] ? tb_late_shown(plan.rob_id[k], s)
-                                             : tb_store_shown(plan.rob_id[k], s))) begin
+      if (plan.open[k] && !tb_completion_shown(plan.holds_sq[k], plan.rob_id[k], s)) begin
         stopped = 1'b1;
       end
       if (!plan.retire_named && s.replay_valid && plan.rob_id[k] == s.replay_rob_id) begin

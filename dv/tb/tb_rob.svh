@@ -347,7 +347,8 @@ class tb_rob;
     end
     count = 0;
     while (count < retire_cur && q[count].completed && !q[count].exc &&
-           (!plan_cur.open[count] || completed_on_time(q[count], s))) begin
+           (!plan_cur.open[count] ||
+            tb_completion_shown(q[count].op.op == OP_STORE, q[count].rob_id, s))) begin
       if (s.replay_valid && q[count].rob_id == s.replay_rob_id) begin
         named_plan_ids.push_back(s.replay_rob_id);
         named_plan_cycles.push_back(tb_cycle);
@@ -527,10 +528,6 @@ class tb_rob;
     if (e.phantom) return 0;
     if (e.op.op == OP_STORE) return 1;
     return e.op.op == OP_LOAD && int'(e.op.va[2:0]) + tb_bytes(e.op.size) <= 8;
-  endfunction
-
-  function bit completed_on_time(tb_rob_entry_t e, tb_sample_t s);
-    return (e.op.op == OP_STORE) ? tb_store_shown(e.rob_id, s) : tb_late_shown(e.rob_id, s);
   endfunction
 
   function void decide();

@@ -356,7 +356,8 @@ class litmus_hart;
     end
     idx = 0;
     while (idx < int'(retire_cur) && q[idx].completed &&
-           (!plan_cur.open[idx] || completed_on_time(q[idx], s)) &&
+           (!plan_cur.open[idx] ||
+            tb_completion_shown(q[idx].op.kind == LK_STORE, q[idx].rob_id, s)) &&
            !(s.replay_valid && q[idx].rob_id == s.replay_rob_id)) begin
       if (plan_cur.open[idx]) retired_at_completion++;
       idx++;
@@ -402,10 +403,6 @@ class litmus_hart;
   function bit open_allowed(entry_t e);
     if (e.op.kind == LK_STORE) return 1;
     return e.op.kind == LK_LOAD && int'(e.va[2:0]) + tb_bytes(e.op.size) <= 8;
-  endfunction
-
-  function bit completed_on_time(entry_t e, tb_sample_t s);
-    return (e.op.kind == LK_STORE) ? tb_store_shown(e.rob_id, s) : tb_late_shown(e.rob_id, s);
   endfunction
 
   function void decide_rob();
