@@ -431,8 +431,11 @@ A load or LR is issued once on either load pipe with ``ld_issue_i`` = {LQ
 pointer, base register value, 12-bit signed offset}. The address is base plus
 the sign-extended offset. ``ld_issue_ready_o[p]`` is a flop. It is lowered for
 one cycle whenever the LQ needs pipe *p* to replay a waiting load or to run a
-part of a crossing load at the ROB head, and it is low during reset. The LSU
-replays loads internally, so a load is never issued twice.
+part of a crossing load at the ROB head, and it is low during reset. Outside
+reset it is never low in more than three consecutive cycles, so an issue
+offered on either pipe is taken within four cycles, however often waiting
+loads become ready. The LSU replays loads internally, so a load is never
+issued twice.
 
 3.3 Store address and store data
 --------------------------------
@@ -560,7 +563,23 @@ for any other request. The LSU shows at most one request a cycle, always the
 oldest load found in that cycle. The request is decided in the cycle in which
 it is shown, from the L1D load response and the flush of that cycle, so
 ``replay_valid_o`` and ``replay_rob_id_o`` are not driven from flops. A
-request never names a load that the flush of the same cycle kills.
+request never names a load that the flush of the same cycle kills. The flush
+for a request shown in cycle *C* is never formed from that request in cycle
+*C*, so it comes in cycles *C* + 1 to *C* + 8.
+
+The L1D response, the request and the retire counts of one cycle form a
+combinational path through the L1D, the LSU and the ROB. The 2,500 ps cycle
+is shared along it as in the table below, and the SDC of the block times the
+LSU's two shares with these figures.
+
+========================== ========= =======================================
+Share                      Ends at   Work
+========================== ========= =======================================
+L1D                        1,250 ps  load response valid and payload
+LSU                        1,750 ps  ``replay_valid_o``, ``replay_rob_id_o``
+ROB                        2,000 ps  ``ld_retire_cnt_i``, ``st_retire_cnt_i``
+LSU                        2,500 ps  retirement, at the LSU's flops
+========================== ========= =======================================
 
 ``head_busy_o`` is high while an atomic operation at the ROB head has been or
 may be performed by the L1D and has not yet retired. It rises one cycle before
