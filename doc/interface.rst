@@ -775,7 +775,9 @@ Offset  Name                  Access Contents
 0x20    ``CNT_FORWARDS``      RW     loads written back with forwarded data
 0x28    ``CNT_MISSES``        RW     L1D miss responses to loads, and to
                                      the parts of a load that crosses a
-                                     doubleword, not killed by a flush
+                                     doubleword, whose load no flush has
+                                     killed by the end of the cycle after
+                                     the response
 0x30    ``CNT_PRED_WAITS``    RW     loads parked on a predicted dependence
 0x38    ``CNT_FALSE_WAITS``   RW     false waits, defined below the table
 0x40    ``CNT_VIOLATIONS``    RW     replay requests for store-load

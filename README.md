@@ -615,10 +615,9 @@ Each entry below is one known issue, with its reason.
    of a false wait gives. The count misses a wait whose store's SQ entry is
    reused before the load's next pass reaches L2, and it counts the replay
    pass of a waiting load that a flush kills in L2. A waiting pass that a
-   flush kills in L3 still sets the dependence record. `CNT_MISSES` leaves
-   out a miss whose load a flush kills in L3 or L4, which Section 5 of the
-   *Headway-LSU Interface Specification* allows, and the testbench accepts
-   that for a flush up to two cycles after the miss, for any load.
+   flush kills in L3 still sets the dependence record. The testbench check
+   of `CNT_MISSES` accepts an uncounted miss within two cycles of any flush,
+   whether or not the flush kills its load.
 8. A violation candidate that a flush kills in S2 or S3 is dropped with its
    store-set training.
 9. The litmus memory model is one shared image, so a store becomes visible
