@@ -754,8 +754,9 @@ A request (``reg_req_i`` = {address, write flag, 64-bit data}) is taken in
 every cycle in which ``reg_req_valid_i`` is high, and ``reg_rsp_valid_o`` with
 ``reg_rsp_rdata_o`` follows in the next cycle. A write returns zero. An
 unmapped address, including one that is not a multiple of 8, reads as zero
-and ignores writes. The registers are listed in the table below, and
-``sw/hw_lsu_regs.h`` gives the same offsets and fields for software.
+and ignores writes, and so does every bit that the table below does not
+name. The registers are listed in that table, and ``sw/hw_lsu_regs.h``
+gives the same offsets and fields for software.
 
 ======= ===================== ====== =========================================
 Offset  Name                  Access Contents

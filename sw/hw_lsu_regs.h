@@ -9,7 +9,8 @@
  * Register offsets
  * ============================================================================= */
 
-/* Every register is 64 bits wide and addressed by byte */
+/* Every register is 64 bits wide and addressed by byte. Bits without a
+ * field below read as zero and ignore writes. */
 #define HW_LSU_REG_CTRL             0x00u
 #define HW_LSU_REG_STATUS           0x08u
 #define HW_LSU_REG_CNT_LOADS        0x10u
