@@ -821,8 +821,9 @@ write sets a counter to the written value, and the events of the cycle before
 the write are lost. A write of ``CTRL`` with the reserved mode value 3 leaves
 the mode unchanged and still writes the clear period. After reset ``CTRL``
 selects store-set mode and a clear period of zero, and every counter reads
-zero. A mode change takes effect for loads dispatched after it. Loads already
-waiting still wake.
+zero. A mode change takes effect for loads dispatched after it. A load
+dispatched before the change may follow either mode. Loads already waiting
+still wake.
 
 6. Reset
 ========

@@ -585,8 +585,9 @@ Mode                  Loads wait for
 ``PRED_SPECULATIVE``  nothing
 ===================== ========================================================
 
-A load receives a dependence in D1 only in store-set mode, so a mode change
-applies to loads dispatched after it. Stores record their predecessor in
+A load receives a dependence in D1 only in store-set mode, and the address
+wait of conservative mode is decided in L2 of every SQ search. A dependence
+taken in D1 is kept after a mode change. Stores record their predecessor in
 every mode. Loads already waiting still wake, because their wake conditions
 are read from the SQ.
 
