@@ -815,6 +815,9 @@ waits again after a flush is counted again.
 
 A counter adds the number of its events in a cycle at the end of the next
 cycle and wraps, so a read presented two cycles after an event returns it.
+A read of ``STATUS`` presented two cycles after an event also shows it, and
+one presented in the cycle after a flush can still count the killed LQ and
+SQ entries.
 ``CNT_LOADS`` and ``CNT_FORWARDS`` do not count a writeback or late-port
 result that the flush of its own cycle kills (Section 3.6). A
 write sets a counter to the written value, and the events of the cycle before
