@@ -412,15 +412,19 @@ before it that take an LQ entry, and likewise for the SQ. The tails move past
 the allocated entries in D0, so the next group sees the new values in the
 following cycle.
 
-``disp_ready_o`` is a flop. It is high only when at least four LQ entries and
-four SQ entries are free after the allocations of the current cycle, and it is
-low in the cycle after a flush and for one cycle per table write each time
-the store-set predictor trains (one or two writes). A training read costs one
-more low cycle only when the group of its cycle reads more than two table
-copies. Slots presented in a cycle with ``flush_valid_i``
-are never allocated, whatever ``disp_ready_o`` shows, because every such slot
-is younger than the flush point. For the same reason a dispatch group or an
-issue killed by a flush may be withdrawn in the flush cycle.
+``disp_ready_o`` is a flop. It is high in a cycle exactly when the cycle
+before showed no flush and no predictor hold and left at least four LQ
+entries and four SQ entries free after its own allocations. An entry counts
+as free from the cycle after it leaves its queue, but an entry that a flush
+kills counts as free only from the second cycle after the flush, so a flush
+that finds a queue nearly full keeps the ready low for two cycles. The
+predictor holds dispatch for one cycle per table write each time it trains
+(one or two writes), and a training read costs one more low cycle only when
+the group of its cycle reads more than two table copies. Slots presented in
+a cycle with ``flush_valid_i`` are never allocated, whatever
+``disp_ready_o`` shows, because every such slot is younger than the flush
+point. For the same reason a dispatch group or an issue killed by a flush
+may be withdrawn in the flush cycle.
 
 The scheduler may issue an operation no earlier than two cycles after D0.
 
