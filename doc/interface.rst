@@ -17,8 +17,9 @@ entries. Loads may run ahead of older stores whose addresses are unknown. When
 such a guess is wrong the LSU asks the ROB to flush from the load.
 
 The block has one clock (``clk_i``) and one active-low reset (``rst_ni``),
-asserted asynchronously and released synchronously to ``clk_i``. Every port is
-sampled and driven on the rising edge of ``clk_i``.
+released synchronously to ``clk_i``. It may be asserted asynchronously only
+while the L1D is also in reset (Section 6). Every port is sampled and driven
+on the rising edge of ``clk_i``.
 
 The memory model is chosen by the top-level parameter ``MemModel`` of type
 ``hw_lsu_pkg::mem_model_e``, ``MM_RVWMO`` (the default) or ``MM_RVTSO``. The
@@ -636,14 +637,15 @@ L3    ``l1d_ld_rsp_valid_i``,      response for every request not killed:
 ===== ============================ =========================================
 
 Every request is followed by exactly one tag transfer in the next cycle on the
-same pipe. A killed request gets no response and takes no MSHR. A hit returns
-the memory contents as of the request's L1 cycle. A miss takes an MSHR and is
-answered later by exactly one miss-data transfer with the same ID, any number
-of cycles later but no earlier than the second cycle after the miss response.
-Miss data may arrive in any order. A refused request (every MSHR busy) owes
-nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed. ``l1d_idle_i`` is
-high when no request of this LSU is outstanding in the L1D, so that no miss
-data, write done or atomic response is owed.
+same pipe, unless a reset prevents it, and such a request counts as killed. A
+killed request gets no response and takes no MSHR. A hit returns the memory
+contents as of the request's L1 cycle. A miss takes an MSHR and is answered
+later by exactly one miss-data transfer with the same ID, any number of cycles
+later but no earlier than the second cycle after the miss response. Miss data
+may arrive in any order. A refused request (every MSHR busy) owes nothing.
+``l1d_mshr_free_i`` pulses when an MSHR is freed. ``l1d_idle_i`` is high when
+no request of this LSU is outstanding in the L1D, so that no miss data, write
+done or atomic response is owed.
 
 The LSU never sends a request whose ID has miss data still owed, and never
 one for a load that is younger than an incomplete barrier (an older FENCE
@@ -835,14 +837,17 @@ still wake.
 6. Reset
 ========
 
-The block has one clock domain, so a reset affects all of it. While
-``rst_ni`` is low every ready output and every valid output is low, and no
-input transfer is accepted. Reset empties the LQ, SQ and CSB, so that
-committed stores not yet written to the L1D are lost. It clears the
-store-set predictor's SSIT valid bits, LFST and training state, the LR
-reservation, the response-owed bits and the event counters, and restores
-``CTRL``. The SSIT RAM contents are not cleared and are masked by the valid
-bits.
+The block has one clock domain, so a reset affects all of it. While ``rst_ni``
+is low every ready output and every valid output is low, and no input transfer
+is accepted. While the L1D is out of reset, ``rst_ni`` must be asserted
+synchronously to ``clk_i``. The valid outputs fall as soon as it asserts, and
+an asynchronous edge could take a load, write or atomic valid away inside the
+setup window of an L1D flop, which leaves the L1D's acceptance of that
+transfer undefined. Reset empties the LQ, SQ and CSB, so that committed stores
+not yet written to the L1D are lost. It clears the store-set predictor's SSIT
+valid bits, LFST and training state, the LR reservation, the response-owed
+bits and the event counters, and restores ``CTRL``. The SSIT RAM contents are
+not cleared and are masked by the valid bits.
 
 The ready outputs are flops reset to zero. They rise at the first clock edge
 after ``rst_ni`` is released, so dispatch, issue and miss data are accepted

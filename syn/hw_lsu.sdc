@@ -94,9 +94,11 @@ set_load 4.0 [all_outputs]
 # Reset
 # -----------------------------------------------------------------------------
 
-# The reset is asserted asynchronously and released by a synchronizer flop of
-# the core's reset logic, so it keeps the neighbour budgets set above and its
-# recovery and removal checks are timed like any input path. Its net reaches
-# every control flop and is unbuffered before placement, so the pre-placement
-# report (timing.tcl) lists those checks apart. In layout the flow buffers the
-# net into a tree and the checks are timed with the rest of the design.
+# The reset is released by a synchronizer flop of the core's reset logic, and
+# while the L1D is out of reset it must also be asserted on a clock edge,
+# because the valid outputs to the L1D fall as soon as it asserts. It keeps the
+# neighbour budgets set above, and its recovery and removal checks are timed
+# like any input path. Its net reaches every control flop and is unbuffered
+# before placement, so the pre-placement report (timing.tcl) lists those checks
+# apart. In layout the flow buffers the net into a tree and the checks are
+# timed with the rest of the design.
