@@ -1297,26 +1297,6 @@ CSB send select            oldest ready entry through the age matrix, from
 Sequential store stream    one line write per full line with a ready L1D
 ========================== ==================================================
 
-Synthesis of both builds on ASAP7 by ``make synth``, with each unit kept as a
-module of its own, gave the figures in the table below. The slack is taken
-before placement, with ideal clocks and no wires.
-
-========================== ==================== ====================
-Figure                     RVWMO                RVTSO
-========================== ==================== ====================
-Cells                      529,088              495,054
-Flops                      38,769               38,583
-Area, with the RAM macros  76,049 um2           72,092 um2
-Worst setup slack, WC      +46.1 ps             +78.0 ps
-========================== ==================== ====================
-
-The LQ, CSB and SQ hold 83% to 84% of the cells. The LQ repeats in every
-entry the violation compares of both store pipes and both L2 loads, the
-invalidation compare, the age tests and the wake test, and in RVWMO the two
-marked-load compares. Most of the cells of the CSB are its line storage, the
-two-port merge into it, the 16-to-1 read into the write register and the
-doubleword reads of the two search slices.
-
 12. Build status
 ================
 
