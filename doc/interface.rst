@@ -17,8 +17,9 @@ entries. Loads may run ahead of older stores whose addresses are unknown. When
 such a guess is wrong the LSU asks the ROB to flush from the load.
 
 The block has one clock (``clk_i``) and one active-low reset (``rst_ni``),
-asserted asynchronously and released synchronously to ``clk_i``. Every port is
-sampled and driven on the rising edge of ``clk_i``.
+released synchronously to ``clk_i``. It may be asserted asynchronously only
+while the L1D is also in reset (Section 6). Every port is sampled and driven
+on the rising edge of ``clk_i``.
 
 The memory model is chosen by the top-level parameter ``MemModel`` of type
 ``hw_lsu_pkg::mem_model_e``, ``MM_RVWMO`` (the default) or ``MM_RVTSO``. The
@@ -412,15 +413,19 @@ before it that take an LQ entry, and likewise for the SQ. The tails move past
 the allocated entries in D0, so the next group sees the new values in the
 following cycle.
 
-``disp_ready_o`` is a flop. It is high only when at least four LQ entries and
-four SQ entries are free after the allocations of the current cycle, and it is
-low in the cycle after a flush and for one cycle per table write each time
-the store-set predictor trains (one or two writes). A training read costs one
-more low cycle only when the group of its cycle reads more than two table
-copies. Slots presented in a cycle with ``flush_valid_i``
-are never allocated, whatever ``disp_ready_o`` shows, because every such slot
-is younger than the flush point. For the same reason a dispatch group or an
-issue killed by a flush may be withdrawn in the flush cycle.
+``disp_ready_o`` is a flop. It is high in a cycle exactly when the cycle
+before showed no flush and no predictor hold and left at least four LQ
+entries and four SQ entries free after its own allocations. An entry counts
+as free from the cycle after it leaves its queue, but an entry that a flush
+kills counts as free only from the second cycle after the flush, so a flush
+that finds a queue nearly full keeps the ready low for two cycles. The
+predictor holds dispatch for one cycle per table write each time it trains
+(one or two writes), and a training read costs one more low cycle only when
+the group of its cycle reads more than two table copies. Slots presented in
+a cycle with ``flush_valid_i`` are never allocated, whatever
+``disp_ready_o`` shows, because every such slot is younger than the flush
+point. For the same reason a dispatch group or an issue killed by a flush
+may be withdrawn in the flush cycle.
 
 The scheduler may issue an operation no earlier than two cycles after D0.
 
@@ -632,14 +637,15 @@ L3    ``l1d_ld_rsp_valid_i``,      response for every request not killed:
 ===== ============================ =========================================
 
 Every request is followed by exactly one tag transfer in the next cycle on the
-same pipe. A killed request gets no response and takes no MSHR. A hit returns
-the memory contents as of the request's L1 cycle. A miss takes an MSHR and is
-answered later by exactly one miss-data transfer with the same ID, any number
-of cycles later but no earlier than the second cycle after the miss response.
-Miss data may arrive in any order. A refused request (every MSHR busy) owes
-nothing. ``l1d_mshr_free_i`` pulses when an MSHR is freed. ``l1d_idle_i`` is
-high when no request of this LSU is outstanding in the L1D, so that no miss
-data, write done or atomic response is owed.
+same pipe, unless a reset prevents it, and such a request counts as killed. A
+killed request gets no response and takes no MSHR. A hit returns the memory
+contents as of the request's L1 cycle. A miss takes an MSHR and is answered
+later by exactly one miss-data transfer with the same ID, any number of cycles
+later but no earlier than the second cycle after the miss response. Miss data
+may arrive in any order. A refused request (every MSHR busy) owes nothing.
+``l1d_mshr_free_i`` pulses when an MSHR is freed. ``l1d_idle_i`` is high when
+no request of this LSU is outstanding in the L1D, so that no miss data, write
+done or atomic response is owed.
 
 The LSU never sends a request whose ID has miss data still owed, and never
 one for a load that is younger than an incomplete barrier (an older FENCE
@@ -754,8 +760,9 @@ A request (``reg_req_i`` = {address, write flag, 64-bit data}) is taken in
 every cycle in which ``reg_req_valid_i`` is high, and ``reg_rsp_valid_o`` with
 ``reg_rsp_rdata_o`` follows in the next cycle. A write returns zero. An
 unmapped address, including one that is not a multiple of 8, reads as zero
-and ignores writes. The registers are listed in the table below, and
-``sw/hw_lsu_regs.h`` gives the same offsets and fields for software.
+and ignores writes, and so does every bit that the table below does not
+name. The registers are listed in that table, and ``sw/hw_lsu_regs.h``
+gives the same offsets and fields for software.
 
 ======= ===================== ====== =========================================
 Offset  Name                  Access Contents
@@ -775,7 +782,9 @@ Offset  Name                  Access Contents
 0x20    ``CNT_FORWARDS``      RW     loads written back with forwarded data
 0x28    ``CNT_MISSES``        RW     L1D miss responses to loads, and to
                                      the parts of a load that crosses a
-                                     doubleword, not killed by a flush
+                                     doubleword, whose load no flush has
+                                     killed by the end of the cycle after
+                                     the response
 0x30    ``CNT_PRED_WAITS``    RW     loads parked on a predicted dependence
 0x38    ``CNT_FALSE_WAITS``   RW     false waits, defined below the table
 0x40    ``CNT_VIOLATIONS``    RW     replay requests for store-load
@@ -812,26 +821,33 @@ waits again after a flush is counted again.
 
 A counter adds the number of its events in a cycle at the end of the next
 cycle and wraps, so a read presented two cycles after an event returns it.
+A read of ``STATUS`` presented two cycles after an event also shows it, and
+one presented in the cycle after a flush can still count the killed LQ and
+SQ entries.
 ``CNT_LOADS`` and ``CNT_FORWARDS`` do not count a writeback or late-port
 result that the flush of its own cycle kills (Section 3.6). A
 write sets a counter to the written value, and the events of the cycle before
 the write are lost. A write of ``CTRL`` with the reserved mode value 3 leaves
 the mode unchanged and still writes the clear period. After reset ``CTRL``
 selects store-set mode and a clear period of zero, and every counter reads
-zero. A mode change takes effect for loads dispatched after it. Loads already
-waiting still wake.
+zero. A mode change takes effect for loads dispatched after it. A load
+dispatched before the change may follow either mode. Loads already waiting
+still wake.
 
 6. Reset
 ========
 
-The block has one clock domain, so a reset affects all of it. While
-``rst_ni`` is low every ready output and every valid output is low, and no
-input transfer is accepted. Reset empties the LQ, SQ and CSB, so that
-committed stores not yet written to the L1D are lost. It clears the
-store-set predictor's SSIT valid bits, LFST and training state, the LR
-reservation, the response-owed bits and the event counters, and restores
-``CTRL``. The SSIT RAM contents are not cleared and are masked by the valid
-bits.
+The block has one clock domain, so a reset affects all of it. While ``rst_ni``
+is low every ready output and every valid output is low, and no input transfer
+is accepted. While the L1D is out of reset, ``rst_ni`` must be asserted
+synchronously to ``clk_i``. The valid outputs fall as soon as it asserts, and
+an asynchronous edge could take a load, write or atomic valid away inside the
+setup window of an L1D flop, which leaves the L1D's acceptance of that
+transfer undefined. Reset empties the LQ, SQ and CSB, so that committed stores
+not yet written to the L1D are lost. It clears the store-set predictor's SSIT
+valid bits, LFST and training state, the LR reservation, the response-owed
+bits and the event counters, and restores ``CTRL``. The SSIT RAM contents are
+not cleared and are masked by the valid bits.
 
 The ready outputs are flops reset to zero. They rise at the first clock edge
 after ``rst_ni`` is released, so dispatch, issue and miss data are accepted
