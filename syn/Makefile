@@ -7,6 +7,9 @@ BUILD_DIR     ?= $(ROOT)/build/syn
 BUILD         ?= RVWMO
 JOBS          ?= 4
 
+# The detailed router's memory grows with its threads, and seven took 23.8 GB at the layout sizes
+ROUTE_JOBS    ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
+
 # Layout runs at reduced queue sizes, given as package defines
 PNR_SIZES     ?= LQ_DEPTH=8 SQ_DEPTH=9 CSB_DEPTH=4 LFST_DEPTH=8
 RUN           ?= synth
@@ -56,6 +59,8 @@ pnr:
 	$(MAKE) --no-print-directory RUN=pnr LSU_SIZES="$(PNR_SIZES)" pnr-flow
 
 pnr-flow: snapshot
+	$(ORFS) grt
+	$(ORFS) NUM_CORES=$(ROUTE_JOBS) 5_2_route
 	$(ORFS) finish
 	$(MAKE) --no-print-directory RUN=pnr LSU_SIZES="$(PNR_SIZES)" pnr-report
 
