@@ -448,6 +448,83 @@ foreach {corner delay role} {WC max recovery BC min removal WC min removal BC ma
 }
 
 # -----------------------------------------------------------------------------
+# Electrical limits
+# -----------------------------------------------------------------------------
+
+proc report_text {args} {
+  sta::redirect_string_begin
+  set code [catch {uplevel 1 $args} message]
+  set text [sta::redirect_string_end]
+  if {$code} {
+    error $message
+  }
+  return $text
+}
+
+# Rows of pin, limit and value from OpenSTA's limit report, worst first.
+# The fanout report leaves the slack of some rows blank, so it is not read.
+proc limit_rows {text check} {
+  set rows {}
+  foreach line [split $text "\n"] {
+    if {[regexp {^(\s*|max (slew|capacitance|fanout)|Pin\s+Limit\s.*|-+)$} $line]} {
+      continue
+    }
+    if {![regexp {^(\S+)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s.*\((VIOLATED|MET)\)$} $line -> pin limit value]} {
+      fail "cannot parse the $check line: $line"
+      continue
+    }
+    lappend rows [list $pin $limit $value]
+  }
+  return $rows
+}
+
+proc limit_value {value unit} {
+  if {$unit eq ""} {
+    return [format "%.0f" $value]
+  }
+  return [format "%.1f %s" $value $unit]
+}
+
+# Each check is reported alone and without -max_count, because a report of
+# several checks with -max_count comes back with some rows garbled.
+section "Electrical limits, $parasitics"
+puts [format "%-22s %10s %12s %12s  %s" check violations worst limit pin]
+set limit_checks [list max_slew        "slew"        [sta::unit_scale_abbrev_suffix time] \
+                       max_capacitance "capacitance" [sta::unit_scale_abbrev_suffix capacitance] \
+                       max_fanout      "fanout"      ""]
+foreach {check label unit} $limit_checks {
+  set counts {}
+  foreach corner $corners {
+    set violators [limit_rows [report_text report_check_types -$check -violators -scenes $corner \
+      -no_line_splits] $check]
+    set count [llength $violators]
+    lappend counts $count
+    set worst [lindex $violators 0]
+    if {$worst eq ""} {
+      set worst [lindex [limit_rows [report_text report_check_types -$check -scenes $corner \
+        -no_line_splits] $check] 0]
+    }
+    if {$worst eq ""} {
+      puts [format "%-22s %10s  no $label limit in the libraries or the SDC" "$corner max $label" -]
+      continue
+    }
+    lassign $worst pin limit value
+    puts [format "%-22s %10d %12s %12s  %s" "$corner max $label" $count \
+      [limit_value $value $unit] [limit_value $limit $unit] $pin]
+    if {$mode eq "layout" && $count > 0} {
+      fail "$count pins over the $label limit at $corner, worst $pin at [limit_value $value $unit]"
+    }
+  }
+
+  # OpenSTA's own count over both corners must lie between the larger corner
+  # count and the sum of the two, or rows of the report were lost
+  set total [sta::${check}_violation_count]
+  if {$total < [tcl::mathfunc::max 0 {*}$counts] || $total > [tcl::mathop::+ {*}$counts]} {
+    fail "$total $label violators over both corners against $counts by corner"
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Worst path of each group
 # -----------------------------------------------------------------------------
 
