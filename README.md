@@ -392,22 +392,39 @@ macros, and every other size is as in the product.
 with the configuration and SDC of synthesis, and then
 `make -C syn pnr-report`, which can also run alone on a finished layout and
 writes `layout_report.log` beside the flow's reports (or into
-`REPORT_DIR`). The report script (`syn/pnr_report.tcl`) reads the flow's results, reports and
-logs in OpenROAD and prints the cells, flops, macros, die and core area,
+`REPORT_DIR`). Detailed routing runs with four threads (`ROUTE_JOBS`, or
+`JOBS` when that is lower) because the router's memory grows with its
+threads, and every other step runs with `JOBS`.
+
+The report script (`syn/pnr_report.tcl`) reads the flow's results, reports
+and logs in OpenROAD and prints the cells, flops, macros, die and core area,
 utilization, routed wire length, router violations, the time and peak memory
 of each flow step, and the worst setup and hold slack with its endpoint and
 the total negative slack at the WC and BC corners at 2,500 ps. The routed
 parasitics (`6_final.spef`) are read for each corner, and the fakeram model
 is timed as is at both corners because it has one. Recovery and removal
 checks are enabled, and the checks from `rst_ni` through the buffered reset
-tree are reported apart. The script fails on a missing file or section, a
-line it cannot parse, an unrouted net, any violation of the detailed router
-or in its DRC report, negative setup, hold, recovery or removal slack at
-either corner, no recovery or removal check found on `rst_ni`, and a port
-without both a minimum and a maximum delay in `syn/hw_lsu.sdc`. The port
-check records the delays that the SDC sets while it is read, and OpenSTA's
-own check of ports without delays and unconstrained endpoints must also be
-clean.
+tree are reported apart.
+
+For each corner the script also prints the number of pins over the maximum
+slew, capacitance and fanout limits of the libraries and the SDC, with the
+worst pin, its value and its limit (the pin with the least margin when none
+is over). The default slew limit is 320 ps in most ASAP7 cell libraries
+and 227 ps in the fakeram model. Note that the SS library of the SIMPLE
+cells sets 4,000 ps, so those cells are held to 320 ps only at BC. The
+capacitance limits are given per output pin in the libraries. Neither the
+libraries nor `syn/hw_lsu.sdc` set a fanout limit, so the fanout lines say
+so and count nothing. OpenSTA's own count of violators over both corners
+must lie between the larger corner count and the sum of the two.
+
+In layout mode the script fails on a missing file or section, a line it
+cannot parse, an unrouted net, any violation of the detailed router or in
+its DRC report, negative setup, hold, recovery or removal slack at either
+corner, no recovery or removal check found on `rst_ni`, any pin over a
+slew, capacitance or fanout limit at either corner, and a port without both
+a minimum and a maximum delay in `syn/hw_lsu.sdc`. The port check records
+the delays that the SDC sets while it is read, and OpenSTA's own check of
+ports without delays and unconstrained endpoints must also be clean.
 
 `make place` runs synthesis, floorplan and placement (global placement, the
 resizer's repair of the design and detailed placement) of the full-size
@@ -415,18 +432,21 @@ build in `build/syn/place_RVWMO`, with no clock tree and no routing. It takes
 synthesis again, about 80 minutes at full size (Synthesis), and needs the
 machine alone. Its report (`make -C syn place-report`) times the WC setup and
 BC hold with placement parasitics and an ideal clock, lists the worst path of
-each unit's path group as `syn/timing.tcl` does, and fails only on a missing
-or unparsed file, a missing port delay or a missing reset check. `PLACE_ODB`
-names another database of the run, and one taken from clock tree synthesis
-on is timed with its propagated clock.
+each unit's path group as `syn/timing.tcl` does, and prints the slew,
+capacitance and fanout figures as in layout mode. It fails only on a missing
+or unparsed file or report line, a missing port delay or a missing reset
+check. `PLACE_ODB` names another database of the run, and one taken from
+clock tree synthesis on is timed with its propagated clock.
 
 The full-size RVWMO build was placed once, on commit 2945c34, which has
 none of the RTL changes listed under Synthesis. It ran as `make place` runs
 it, in two parts: `make -C syn synth RUN=place` and then the flow's `place`
 step with the report (`make -C syn place-report`), at a raised priority with
 nothing else large on the machine. The RVTSO build has not been placed. The
-figures, read by the report script from the run's database, reports and
-logs, are given in the table below.
+figures are given in the table below. All but the slew row were read by the
+report script from the run's database, reports and logs. The script had no
+slew check then, so it did not print the slew row, and the report has not
+been run again on that placement.
 
 | Figure | RVWMO, full size, placed |
 |---|---|
@@ -586,8 +606,8 @@ Each entry below is one known issue, with its reason.
    replay request with this RTL, before placement
    (`make -C syn synth RUN=s3check BUILD=RVWMO` with `LSU_SIZES` set to the
    layout sizes, where the timing report lists it apart). No layout run has
-   been made with it. A further run would use fewer router threads on a
-   machine that runs nothing else.
+   been made with it. `make pnr` now gives the detailed router four
+   threads instead of seven, and no run has been made with that either.
 4. The design has about 495,000 to 530,000 cells at full size and 135,000 at
    the layout sizes, past the 40,000 cells at which the flow is run at
    reduced sizes, and the SSIT's 2,048 valid bits alone take about 20,000
