@@ -409,10 +409,10 @@ tree are reported apart.
 For each corner the script also prints the number of pins over the maximum
 slew, capacitance and fanout limits of the libraries and the SDC, with the
 worst pin, its value and its limit (the pin with the least margin when none
-is over). The default slew limit is 320 ps in most ASAP7 cell libraries
-and 227 ps in the fakeram model. Note that the SS library of the SIMPLE
-cells sets 4,000 ps, so those cells are held to 320 ps only at BC. The
-capacitance limits are given per output pin in the libraries. Neither the
+is over). The default slew limit of the libraries is 320 ps in most ASAP7
+cell libraries, 4,000 ps in the WC (SS) library of the SIMPLE cells (the
+AND, OR, NAND, NOR, majority and adder cells) and 227 ps in the fakeram
+model. The capacitance limits are given per output pin in the libraries. Neither the
 libraries nor `syn/hw_lsu.sdc` set a fanout limit, so the fanout lines say
 so and count nothing. OpenSTA's own count of violators over both corners
 must lie between the larger corner count and the sum of the two.
