@@ -37,7 +37,8 @@ class tb_order_fix_tests extends tb_review_tests;
       "order_split_store_same_page",
       "order_split_pages",
       "order_resv_trap",
-      "order_atomic_unsigned":
+      "order_atomic_unsigned",
+      "order_split_store_lr":
       return 1;
       default: return 0;
     endcase
@@ -56,6 +57,7 @@ class tb_order_fix_tests extends tb_review_tests;
       "order_split_pages":              split_pages();
       "order_resv_trap":                resv_trap();
       "order_atomic_unsigned":          atomic_unsigned();
+      "order_split_store_lr":           split_store_lr();
       default:                          tb_error($sformatf("unknown test '%s'", test));
     endcase
   endtask
@@ -308,6 +310,132 @@ class tb_order_fix_tests extends tb_review_tests;
       env.prog.add_load(base + 64'h100, SIZE_W, 1);
     end
     start();
+    finish_program();
+  endtask
+
+  // ===========================================================================
+  // Crossing store behind a younger LR
+  // ===========================================================================
+
+  // A crossing SD runs at the ROB head while a younger LR is the LQ head, at
+  // byte 4, at byte 0 and not yet issued, with an LBU of the SD's last byte
+  // behind them. In RVWMO the LBU reads early and the SD's second half must
+  // replay it, and in RVTSO the LR holds it back. The last round faults the
+  // SD's first part at the head, where tval must be the SD's own address.
+  task automatic split_store_lr();
+    vaddr_t       lr_offset  [3] = '{64'h304, 64'h300, 64'h304};
+    int           store_prog [4];
+    int           lr_prog    [3];
+    int           byte_prog  [4];
+    logic   [7:0] old_byte   [3];
+    logic   [7:0] new_byte   [3];
+    vaddr_t       page_start;
+    directed_cfg();
+    build_env();
+    env.prog.map_data_pages(env.pt, 2, 0);
+    map_crossing_pages();
+    page_start = env.prog.region_va(RegionPage, 0);
+
+    // SD, LR.W and LBU in one dispatch group, the SD address held
+    for (int r = 0; r < 3; r++) begin
+      vaddr_t base;
+      base          = env.prog.page_va(1) + vaddr_t'(r * 'h400);
+      old_byte[r]   = tb_init_byte(pa_of(base + 64'h10c));
+      new_byte[r]   = ~old_byte[r];
+      store_prog[r] = add_store(base + 64'h105, {new_byte[r], 56'h16_1514_1312_1110}, 1);
+      env.prog.add_lr(base + lr_offset[r], SIZE_W);
+      if (r == 2) env.prog.ops[$].issue_delay = Held;
+      lr_prog[r] = env.prog.ops.size() - 1;
+      env.prog.add_load(base + 64'h10c, SIZE_B, 1);
+      byte_prog[r] = env.prog.ops.size() - 1;
+    end
+
+    // An older store holds the head while the SD's first pass translates
+    void'(add_store(env.prog.page_va(0) + 64'h40, 64'h5a5a_5a5a));
+    store_prog[3] = add_store(page_start + 64'h105, 64'h2726_2524_2322_2120);
+    env.prog.add_lr(env.prog.page_va(0) + 64'h304, SIZE_W);
+    env.prog.add_load(page_start + 64'h10c, SIZE_B, 1);
+    byte_prog[3] = env.prog.ops.size() - 1;
+    start();
+    reg_write(REG_CTRL, 64'd2);
+
+    for (int r = 0; r < 3 && !too_many_errors(); r++) begin
+      tb_review_watch lr;
+      tb_review_watch load;
+      rob_id_t        load_id;
+      longint         store_issue;
+      string          what;
+      what = $sformatf("round %0d, LR at byte %0d", r, lr_offset[r] % 8);
+      if (r == 2) what = {what, ", not issued"};
+      lr = watch(lr_prog[r], 0);
+      load = watch(byte_prog[r], 0);
+      env.disp.stop_at = byte_prog[r] + 1;
+      wait_dispatched(byte_prog[r], what);
+      load_id = rob_id_of(byte_prog[r]);
+
+      // Early read of the old byte
+      if (mem_model == MM_RVWMO) begin
+        for (int i = 0; i < 100 && !load.written; i++) tick();
+        if (load.instances == 0 || load.first_got != xdata_t'(old_byte[r])) begin
+          tb_error($sformatf(
+                   "%s: LBU first wrote back %h, not the old byte %h, case not exercised",
+                   what,
+                   load.first_got,
+                   old_byte[r]
+                   ));
+        end
+      end else begin
+        ticks(8);
+      end
+
+      // Store address, halves at the head
+      store_issue = tb_cycle + 2;
+      void'(release_issue(store_prog[r], store_issue));
+      for (int i = 0; i < 400 && env.rob.find_prog(store_prog[r]) >= 0; i++) tick();
+      if (env.rob.find_prog(store_prog[r]) >= 0) tb_error($sformatf("%s: SD never retired", what));
+      if (r == 2) void'(release_issue(lr_prog[r], tb_cycle + 2));
+      finish_round(what, 2000);
+
+      // Outcome
+      if (mem_model == MM_RVWMO && replays_for(load_id, store_issue) == 0) begin
+        tb_error($sformatf("%s: no replay request for the LBU (rob %0d)", what, load_id));
+      end
+      if (mem_model == MM_RVTSO && load.first_wb_cycle <= lr.first_wb_cycle) begin
+        tb_error($sformatf(
+                 "%s: LBU wrote back in cycle %0d, not after the LR (cycle %0d)",
+                 what,
+                 load.first_wb_cycle,
+                 lr.first_wb_cycle
+                 ));
+      end
+      if (retired_ok(load, "LBU") && load.value != xdata_t'(new_byte[r])) begin
+        tb_error($sformatf(
+                 "%s: LBU retired %h, expected the SD's byte %h", what, load.value, new_byte[r]));
+      end
+    end
+
+    // First part faults at the head
+    if (!too_many_errors()) begin
+      string       what;
+      int unsigned traps;
+      what                 = "round 3, SD faults at the head";
+      traps                = env.rob.traps;
+      cfg.retire_stall_pct = 100;
+      env.disp.stop_at     = byte_prog[3] + 1;
+      wait_dispatched(store_prog[3], what);
+      for (int i = 0; i < 400 && !translated_now(first_vpn, 1); i++) tick();
+      if (!translated_now(first_vpn, 1)) begin
+        tb_error($sformatf("%s: first page never translated", what));
+      end
+      ticks(6);
+      set_page_access(first_vpn, FirstPpn, 0);
+      cfg.retire_stall_pct = 0;
+      for (int i = 0; i < FaultLimit && env.rob.traps == traps && !too_many_errors(); i++) tick();
+      if (env.rob.traps != traps + 1) begin
+        tb_error($sformatf("%s: %0d traps, one expected", what, env.rob.traps - traps));
+      end
+      finish_round(what, FaultLimit);
+    end
     finish_program();
   endtask
 
