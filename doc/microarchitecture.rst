@@ -1083,8 +1083,11 @@ which for an SC is at its result whether it succeeded or failed.
 ------------------------------
 
 ``hw_lsu_order`` acts on the LQ head and on the oldest uncommitted SQ entry
-when their ROB id equals the ROB head, one operation at a time. The store
-buffers are drained when the SQ holds no committed store and the CSB is empty.
+when their ROB id equals the ROB head, one operation at a time. The address of
+the operation (doubleword offset, line and page) is taken from the LQ head only
+when that entry is at the ROB head and is a load or LR, and from the SQ entry
+otherwise. The store buffers are drained when the SQ holds no committed store
+and the CSB is empty.
 Each operation is finished when the condition in the table below holds, its
 result is reported as shown, and its LQ and SQ entries are then marked done.
 

@@ -118,6 +118,7 @@ module hw_lsu_order
   paddr_t       sq_paddr;
   vaddr_t       sq_tval;
   logic         lq_mem;
+  logic         lq_mem_at_head;
   logic         lq_atomic_sq;
   logic         lq_fence;
   logic         fence_drain;
@@ -193,6 +194,7 @@ module hw_lsu_order
   assign sq_tval = {sq_head_i.page, sq_head_i.offset};
 
   assign lq_mem = (lq_head_i.op == OP_LOAD) || (lq_head_i.op == OP_LR);
+  assign lq_mem_at_head = lq_at_head && lq_mem;
   assign lq_atomic_sq = (lq_head_i.op == OP_SC) || (lq_head_i.op == OP_AMO);
   assign lq_fence = (lq_head_i.op == OP_FENCE) || (lq_head_i.op == OP_FENCE_I);
   assign sq_ready = sq_at_head && sq_head_i.addr_valid && sq_head_i.data_valid;
@@ -335,18 +337,16 @@ module hw_lsu_order
         op_d.rob_id = rob_head_id_i;
         op_d.op = lq_at_head ? lq_head_i.op : OP_STORE;
         op_d.size = lq_at_head ? lq_head_i.size : sq_head_i.size;
-        op_d.is_unsigned = lq_head_i.is_unsigned && (lq_head_i.op == OP_LOAD);
-        op_d.dw_ofs      = (lq_head_i.op == OP_LR) ? lq_head_i.offset[DWORD_OFS_W-1:0]
-                                                   : sq_head_i.offset[DWORD_OFS_W-1:0];
+        op_d.is_unsigned = lq_at_head && lq_head_i.is_unsigned && (lq_head_i.op == OP_LOAD);
+
+        // A younger LR or load at the LQ head must not lend its address to a store at the head
+        op_d.dw_ofs = lq_mem_at_head ? lq_head_i.offset[DWORD_OFS_W-1:0]
+                                     : sq_head_i.offset[DWORD_OFS_W-1:0];
+        op_d.line = lq_mem_at_head ? lq_line : sq_line;
+        op_d.vdw = lq_mem_at_head ? {lq_head_i.page, lq_head_i.offset[PAGE_OFS_W-1:DWORD_OFS_W]}
+                                  : {sq_head_i.page, sq_head_i.offset[PAGE_OFS_W-1:DWORD_OFS_W]};
         op_d.pdst = lq_head_i.pdst;
-        op_d.line = (lq_head_i.op == OP_LR) ? lq_line : sq_line;
         op_d.lq_ptr = lq_head_i.lq_ptr;
-        op_d.vdw = (lq_at_head && lq_mem)
-                 ? {lq_head_i.page, lq_head_i.offset[PAGE_OFS_W-1:DWORD_OFS_W]}
-                 : {sq_head_i.page, sq_head_i.offset[PAGE_OFS_W-1:DWORD_OFS_W]};
-        if (lq_at_head && lq_mem) begin
-          op_d.dw_ofs = lq_head_i.offset[DWORD_OFS_W-1:0];
-        end
 
         cmpl_d.rob_id = rob_head_id_i;
         cmpl_d.exc = any_fault;
@@ -363,8 +363,8 @@ module hw_lsu_order
         amo_d.size = lq_head_i.size;
         amo_d.aq = lq_head_i.aq || (MemModel == MM_RVTSO);
         amo_d.rl = lq_head_i.rl || (MemModel == MM_RVTSO);
-        amo_d.paddr = (lq_head_i.op == OP_LR) ? lq_paddr : sq_paddr;
-        amo_d.data = (lq_head_i.op == OP_LR) ? '0 : sq_head_i.data;
+        amo_d.paddr = lq_mem_at_head ? lq_paddr : sq_paddr;
+        amo_d.data = lq_mem_at_head ? '0 : sq_head_i.data;
 
         if (head_flushed) begin
           state_d = ORD_IDLE;
