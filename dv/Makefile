@@ -37,7 +37,8 @@ CXX_FLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
              $(if $(CLANG),CXX=$(CLANG) CFG_CXXFLAGS_COROUTINES=-std=c++20 \
              CFG_CXXFLAGS_PCH='-c -x c++-header -fpch-instantiate-templates')
 
-# Random initial values are used only where a test asks for them. Output
+# With --x-initial unique a model starts from zeros unless it is run with
+# +verilator+rand+reset+2, which run_tests.sh passes to every test. Output
 # groups are off because a group joins many generated files, and one changed
 # file would then recompile the whole group in a mutant build.
 VFLAGS    := --main --exe --timing --assert --timescale 1ns/1ps --x-initial unique \

@@ -21,6 +21,7 @@ mkdir -p "$logs"
 # A name unit/test runs the unit testbench of that unit
 # A name test.N runs test again under the seed of its own line
 # A model built with coverage writes its counts to one data file per test
+# Every flop and memory starts from random values, seeded by the test seed
 run_one() {
   local build=$1 name=$2 seed=$3
   shift 3
@@ -37,9 +38,18 @@ run_one() {
   local start=$SECONDS
   mkdir -p "$coverage/$build"
   rm -f "$data"
-  (ulimit -t "$timeout_s"; timeout $((3 * timeout_s)) "$binary" +TEST="$test" +SEED="$seed" \
-    +verilator+coverage+file+"$data" "$@") > "$log" 2>&1
-  local rc=$?
+
+  # Verilator takes a seed of 0 as a request for a seed of its own choosing
+  local rc=1
+  local command=("$binary" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2
+    +verilator+seed+"$seed" +verilator+coverage+file+"$data" "$@")
+  echo "run: ${command[*]}" > "$log"
+  if [[ "$seed" =~ ^[0-9]+$ ]] && [ ${#seed} -le 10 ] && [ "$seed" -ge 1 ] && [ "$seed" -le 2147483647 ]; then
+    (ulimit -t "$timeout_s"; timeout $((3 * timeout_s)) "${command[@]}") >> "$log" 2>&1
+    rc=$?
+  else
+    echo "ERROR seed $seed is outside 1 to 2147483647 and cannot seed the initial values" >> "$log"
+  fi
   local verdict=FAIL
   if [ $rc -eq 0 ] && grep -q "^PASS $test $build" "$log"; then
     verdict=PASS
