@@ -199,6 +199,8 @@ module tb_litmus
   // Test sequence
   // ===========================================================================
 
+  // Reset falls from a known high level, because a line that random
+  // initialization starts low gives the flops no edge to reset on
   initial begin
     string name;
     string variant;
@@ -207,8 +209,10 @@ module tb_litmus
     retire_plan = '0;
     tlb_miss = '0;
     for (int h = 0; h < LITMUS_HARTS; h++) tlb_view[h] = '0;
+    running = 1'b0;
+    rst_ni  = 1'b1;
+    #0.1ns;
     rst_ni   = 1'b0;
-    running  = 1'b0;
     bench    = new(MemModel);
     litmus_trace_on = bench.trace_on;
     verdict  = "";
