@@ -2,9 +2,10 @@
 # =============================================================================
 # mutants.sh : draw and run the RTL mutant table
 # =============================================================================
-# Usage: mutants.sh draw N SEED [UNIT]
+# Usage: mutants.sh draw N SEED [UNIT [CLASS]]
 #                                  add N rows (half control, half data) to the table,
-#                                  drawn from one unit's lines when UNIT is given
+#                                  drawn from one unit's lines when UNIT is given,
+#                                  and all of one class when CLASS is given
 #        mutants.sh run BUILD_DIR MODEL_DIR
 #                                  run every row whose unit is listed in ci_units.txt,
 #                                  except the rows in pending.txt, seeding each build
@@ -52,14 +53,18 @@ unit_test() {
 # -----------------------------------------------------------------------------
 
 draw() {
-  local count=$1 seed=$2 only=${3:-} next_id picked
+  local count=$1 seed=$2 only=${3:-} classes=${4:-control data} per_class next_id picked
   [ -f "$table" ] || printf '%s\n' \
     '# Deliberate test bugs: each row is one fault planted in a copy of the RTL, never in the product.' \
     '# id	unit	file	line	old	new	test' > "$table"
   next_id=$(( $(grep -v '^#' "$table" | cut -f1 | tr -d M | sort -n | tail -n 1) + 1 ))
-  for class in control data; do
-    picked=$(candidates | awk -F'\t' -v c="$class" -v u="$only" '$1 == c && (u == "" || index($2, "rtl/" u "/") == 1)' |
-      shuf -n $((count / 2)) --random-source=<(yes "$seed$class"))
+  per_class=$((count / $(wc -w <<<"$classes")))
+  for class in $classes; do
+    # A line that a row already names is not drawn again
+    picked=$(candidates | awk -F'\t' -v c="$class" -v u="$only" '
+        NR == FNR { if ($1 !~ /^#/) taken[$3 "\t" $4] = 1; next }
+        $1 == c && (u == "" || index($2, "rtl/" u "/") == 1) && !(($2 "\t" $3) in taken)' "$table" - |
+      shuf -n "$per_class" --random-source=<(yes "$seed$class"))
     while IFS=$'\t' read -r _ file line text; do
       [ -n "$file" ] || continue
       local ops=() op old new
@@ -195,7 +200,7 @@ run() {
 }
 
 case ${1:-} in
-  draw) draw "$2" "$3" "${4:-}" ;;
+  draw) draw "$2" "$3" "${4:-}" "${5:-}" ;;
   run)  run "$2" "$3" ;;
-  *)    echo "usage: $0 draw N SEED [UNIT] | run BUILD_DIR MODEL_DIR"; exit 2 ;;
+  *)    echo "usage: $0 draw N SEED [UNIT [CLASS]] | run BUILD_DIR MODEL_DIR"; exit 2 ;;
 esac
