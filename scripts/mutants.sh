@@ -6,10 +6,11 @@
 #                                  add N rows (half control, half data) to the table,
 #                                  drawn from one unit's lines when UNIT is given,
 #                                  and all of one class when CLASS is given
-#        mutants.sh run BUILD_DIR MODEL_DIR
+#        mutants.sh run BUILD_DIR MODEL_DIR [ID...]
 #                                  run every row whose unit is listed in ci_units.txt,
 #                                  except the rows in pending.txt, seeding each build
-#                                  with the product model of MODEL_DIR
+#                                  with the product model of MODEL_DIR, or only the
+#                                  rows named by ID
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -169,12 +170,14 @@ verdict() {
 export -f run_one verdict
 
 run() {
-  local out=$1 models results
+  local out=$1 models results selected=" ${*:3} "
   models=$(realpath "$2")
   mkdir -p "$out"
   out=$(realpath "$out")
   results=$(grep -v '^#' "$table" | while IFS=$'\t' read -r id unit file line old new test; do
-      if grep -q "^$id[[:space:]]" "$pending"; then
+      if [ "$selected" != "  " ] && [[ "$selected" != *" $id "* ]]; then
+        continue
+      elif grep -q "^$id[[:space:]]" "$pending"; then
         echo "$id: PENDING, $(grep "^$id[[:space:]]" "$pending" | cut -f2)" >&2
       elif grep -qx "$unit" "$ci_units"; then
         printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$models" "$out" "$id" "$file" "$line" "$old" "$new" "$test"
@@ -201,6 +204,6 @@ run() {
 
 case ${1:-} in
   draw) draw "$2" "$3" "${4:-}" "${5:-}" ;;
-  run)  run "$2" "$3" ;;
-  *)    echo "usage: $0 draw N SEED [UNIT [CLASS]] | run BUILD_DIR MODEL_DIR"; exit 2 ;;
+  run)  shift; run "$@" ;;
+  *)    echo "usage: $0 draw N SEED [UNIT [CLASS]] | run BUILD_DIR MODEL_DIR [ID...]"; exit 2 ;;
 esac
