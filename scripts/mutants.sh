@@ -29,6 +29,11 @@ candidates() {
       /\/\/ Assertions|ifndef SYNTHESIS/ { checker = 1 }
       /`endif/ { checker = 0 }
       checker { next }
+
+      # The lines that continue an assertion or cover macro plant nothing in the design
+      /`HW_(ASSERT|COVER)/ { depth = gsub(/\(/, "(") - gsub(/\)/, ")"); next }
+      depth > 0 { depth += gsub(/\(/, "(") - gsub(/\)/, ")"); next }
+
       /^[ \t]*\/\// || /HW_ASSERT|HW_COVER|localparam|typedef|input |output |parameter|for \(/ { next }
       /_q[ \t]*<=[ \t]*('\''0|1'\''b[01]);/ { next }
       /(==|!=|&&|\|\||[^<] \+ |1'\''b[01]| >= | < |~)/ {
