@@ -11,6 +11,9 @@
 #                                  except the rows in pending.txt, seeding each build
 #                                  with the product model of MODEL_DIR, or only the
 #                                  rows named by ID
+#        mutants.sh prove BUILD_DIR ID
+#                                  prove with eqy that row ID changes no logic of its
+#                                  module on either build
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -98,6 +101,19 @@ draw() {
 # Run
 # -----------------------------------------------------------------------------
 
+# Write the faulty line into the copy and print its line number, or 0 when
+# the drawn text is gone. The drawn text is followed if edits have moved it.
+plant() {
+  local copy=$1 file=$2 line=$3 old=$4 new=$5 at
+  at=$(awk -v n="$line" -v text="$old" '{ sub(/^ +/, "") } $0 == text { hits[++count] = NR }
+    END { best = 0; for (k = 1; k <= count; k++) if (best == 0 || (hits[k] - n) ^ 2 < (best - n) ^ 2) best = hits[k]; print best }' "$file")
+  if [ "$at" != 0 ]; then
+    awk -v n="$at" -v new="$new" 'NR == n { sub(/[^ ].*$/, ""); print $0 new; next } { print }' \
+      "$file" > "$copy/$file"
+  fi
+  echo "$at"
+}
+
 # One mutant: copy the RTL and testbench, plant the fault, build, run its test
 run_one() {
   local models=$1 out=$2 id=$3 file=$4 line=$5 old=$6 new=$7 test=$8
@@ -110,15 +126,11 @@ run_one() {
   mkdir -p "$copy"
   cp -r rtl dv "$copy/"
 
-  # Follow the drawn text if edits have moved its line
-  at=$(awk -v n="$line" -v text="$old" '{ sub(/^ +/, "") } $0 == text { hits[++count] = NR }
-    END { best = 0; for (k = 1; k <= count; k++) if (best == 0 || (hits[k] - n) ^ 2 < (best - n) ^ 2) best = hits[k]; print best }' "$file")
+  at=$(plant "$copy" "$file" "$line" "$old" "$new")
   if [ "$at" = 0 ]; then
     echo "$id: NOT RUN, the drawn line is gone from $file"
     return
   fi
-  awk -v n="$at" -v old="$old" -v new="$new" 'NR == n { sub(/[^ ].*$/, ""); print $0 new; next } { print }' \
-    "$file" > "$copy/$file"
 
   read -r seed plusargs < <(awk -v t="$test" '$1 == t { $1 = ""; print; exit }' dv/tests/test_list.txt)
   if [ -z "$seed" ]; then
@@ -172,7 +184,7 @@ verdict() {
     echo "NOT RUN, $test ended with status $status and no verdict on $build"
   fi
 }
-export -f run_one verdict
+export -f plant run_one verdict
 
 run() {
   local out=$1 models results selected=" ${*:3} "
@@ -207,8 +219,62 @@ run() {
   [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$killed" -gt 0 ] && [ "$waived" -le 2 ]
 }
 
+# -----------------------------------------------------------------------------
+# Prove
+# -----------------------------------------------------------------------------
+
+# Equivalence of the module that holds a row's line, with and without its
+# fault, on both builds as synthesis reads them
+prove() {
+  local out=$1 id=$2 unit file line old new test copy at module build
+  IFS=$'\t' read -r _ unit file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ -z "${file:-}" ]; then
+    echo "$id: not in the table"
+    return 1
+  fi
+  mkdir -p "$out"
+  copy=$(realpath "$out")/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl "$copy/"
+  at=$(plant "$copy" "$file" "$line" "$old" "$new")
+  if [ "$at" = 0 ]; then
+    echo "$id: the drawn line is gone from $file"
+    return 1
+  fi
+  module=$(basename "$file" .sv)
+
+  # The file list names paths from the repository root
+  sed "s|rtl/|$PWD/rtl/|" rtl/hw_lsu.f > "$copy/gold.f"
+  sed "s|rtl/|$copy/rtl/|" rtl/hw_lsu.f > "$copy/gate.f"
+
+  for build in RVWMO RVTSO; do
+    cat > "$copy/$build.eqy" <<EOF
+[gold]
+read_slang -D SYNTHESIS -f $copy/gold.f --top $module -G MemModel=hw_lsu_pkg::MM_$build
+prep -top $module
+
+[gate]
+read_slang -D SYNTHESIS -f $copy/gate.f --top $module -G MemModel=hw_lsu_pkg::MM_$build
+prep -top $module
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+EOF
+    if eqy -f -j "${MUTANT_JOBS:-4}" -d "$copy/$build" "$copy/$build.eqy" > "$copy/$build.log" 2>&1; then
+      echo "$id: equivalent on $build ($file:$at, $module)"
+    else
+      echo "$id: NOT PROVEN on $build ($file:$at, $module), see $copy/$build.log"
+      return 1
+    fi
+  done
+}
+
 case ${1:-} in
-  draw) draw "$2" "$3" "${4:-}" "${5:-}" ;;
-  run)  shift; run "$@" ;;
-  *)    echo "usage: $0 draw N SEED [UNIT [CLASS]] | run BUILD_DIR MODEL_DIR [ID...]"; exit 2 ;;
+  draw)  draw "$2" "$3" "${4:-}" "${5:-}" ;;
+  run)   shift; run "$@" ;;
+  prove) prove "$2" "$3" ;;
+  *)     echo "usage: $0 draw N SEED [UNIT [CLASS]] | run BUILD_DIR MODEL_DIR [ID...] | prove BUILD_DIR ID"; exit 2 ;;
 esac
