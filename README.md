@@ -161,7 +161,7 @@ make target named in each row. The target tests are also pass criteria of
 | RTL branch points hit, both builds | at least 90% | 520 of 523 (99.4%) | 516 of 520 (99.2%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 326 of 327 hit, 1 excluded | 327 of 328 hit | `make coverage` (Known issues, item 13) |
 | Formal proofs at small sizes | the five properties | 13 proofs, 3 cover checks and the elaboration check pass, property 5 per unit (Known issues, item 12) | | `make formal` |
-| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 36 killed, none waived, survived or not run | | `make mutants` |
+| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 35 killed, 1 waived (M41), none survived or not run | | `make mutants` |
 | `.ci/run` on the 8-core machine | half an hour | 23 min 2 s (formal 396 s, test 889 s, mutants 984 s) | | `.ci/run` |
 | Murphi message model, with the CSB hold-back and drain | no error | 182,369 states, 12 s | 83,758 states, 6 s | `make model` |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 59 s | `make model` |
@@ -732,7 +732,13 @@ Each entry below is one known issue, with its reason.
 17. A mutant is counted as killed only by its test's FAIL line or by the
     failure message of the project's assertion macros. An assertion that
     prints another message, or a `$fatal`, is reported as not run, which
-    fails `make mutants` rather than passing it.
+    fails `make mutants` rather than passing it. Row M41 is waived in
+    `dv/mutants/waivers.txt`, because its fault lies on the second line of
+    the cover point `c_window_excluded` and changes no design logic.
+    `scripts/mutants.sh prove` finds `hw_lsu_lq_search` equivalent with and
+    without the fault on both builds under eqy. A draw leaves out every line
+    of an assertion or cover macro, but M41 was drawn before that rule and
+    stays in the table because its line exists and builds.
 18. The behavioural model of the SSIT RAM drives unknown data in every cycle
     that does not follow a read, but Verilator turns it into one random value
     for the whole run, so a use of stale read data that happens to equal that
