@@ -64,6 +64,7 @@ module hw_lsu_fv_sq
       .flush_rob_id_i   (flush_rob_id),
       .replay_o         (replay),
       .half_req_i       ('0),
+      .half_ready_o     (),
       .issue_ready_o    (issue_ready),
       .rd_ptr_i         (rd_ptr_i),
       .rd_o             (rd),

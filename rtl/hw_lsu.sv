@@ -169,8 +169,10 @@ module hw_lsu
   late_req_t                     late_req;
   logic                          late_gnt;
   lq_replay_t                    ld_half_req;
+  logic                          ld_half_ready;
   half_rsp_t    [LD_PIPES-1:0]   ld_half;
   st_replay_t                    st_half_req;
+  logic                          st_half_ready;
   half_rsp_t    [ST_PIPES-1:0]   st_half;
   logic                          split_done;
   logic                          split_ppn_we;
@@ -238,6 +240,7 @@ module hw_lsu
       .flush_rob_id_i (flush_rob_id_i),
       .replay_o       (lq_replay),
       .half_req_i     (ld_half_req),
+      .half_ready_o   (ld_half_ready),
       .issue_ready_o  (ld_issue_ready_o),
       .rd_ptr_i       (lq_rd_ptr),
       .rd_o           (lq_rd),
@@ -295,6 +298,7 @@ module hw_lsu
       .flush_rob_id_i   (flush_rob_id_i),
       .replay_o         (sq_replay),
       .half_req_i       (st_half_req),
+      .half_ready_o     (st_half_ready),
       .issue_ready_o    (st_issue_ready_o),
       .rd_ptr_i         (sq_rd_ptr),
       .rd_o             (sq_rd),
@@ -475,10 +479,12 @@ module hw_lsu
       .late_req_o          (late_req),
       .late_gnt_i          (late_gnt),
       .ld_half_req_o       (ld_half_req),
+      .ld_half_ready_i     (ld_half_ready),
       .ld_half_i           (ld_half[0]),
       .fill_take_i         (l1d_fill_valid_i && l1d_fill_ready_o),
       .fill_i              (l1d_fill_i),
       .st_half_req_o       (st_half_req),
+      .st_half_ready_i     (st_half_ready),
       .st_half_i           (st_half[0]),
       .split_done_o        (split_done),
       .split_ppn_we_o      (split_ppn_we),

@@ -29,6 +29,7 @@ module hw_lsu_lq
     // Load pipes
     output lq_replay_t  [LD_PIPES-1:0] replay_o,
     input  lq_replay_t                 half_req_i,
+    output logic                       half_ready_o,
     output logic        [LD_PIPES-1:0] issue_ready_o,
     input  lq_ptr_t     [LD_PIPES-1:0] rd_ptr_i,
     output lq_rd_t      [LD_PIPES-1:0] rd_o,
@@ -499,6 +500,7 @@ module hw_lsu_lq
       .ready_i      (candidate),
       .pick_o       (replay_pick),
       .half_req_i   (half_req_i),
+      .half_ready_o (half_ready_o),
       .replay_o     (replay_o),
       .issue_ready_o(issue_ready_o)
   );

@@ -14,12 +14,17 @@ module hw_lsu_lq_select
     input  logic       [LQ_DEPTH-1:0] ready_i,
     output logic       [LQ_DEPTH-1:0] pick_o,
     input  lq_replay_t                half_req_i,
+    output logic                      half_ready_o,
 
     output lq_replay_t [LD_PIPES-1:0] replay_o,
     output logic       [LD_PIPES-1:0] issue_ready_o
 );
 
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
+  typedef logic [1:0] low_run_t;
+
+  // Longest run of low issue ready cycles
+  localparam low_run_t LowRunMax = 2'd3;
 
   logic       [LD_PIPES-1:0] pick_valid;
   entry_vec_t [LD_PIPES-1:0] pick;
@@ -27,8 +32,14 @@ module hw_lsu_lq_select
   lq_replay_t [LD_PIPES-1:0] replay_d;
   lq_replay_t [LD_PIPES-1:0] replay_q;
   logic       [LD_PIPES-1:0] issue_ready_q;
+  low_run_t   [LD_PIPES-1:0] low_run_d;
+  low_run_t   [LD_PIPES-1:0] low_run_q;
+  logic       [LD_PIPES-1:0] pipe_open;
+  logic       [LD_PIPES-1:0] pipe_last;
+  logic                      fill_both;
+  logic                      half_take;
 
-  // The oldest ready load goes to pipe 0 and the next one to pipe 1
+  // The oldest ready load comes first and the next one second
   hw_lsu_lq_pick #(
       .Depth(LQ_DEPTH),
       .Picks(LD_PIPES)
@@ -43,32 +54,66 @@ module hw_lsu_lq_select
       .ptr_o       (pick_ptr)
   );
 
-  always_comb begin
-    pick_o = '0;
-    for (int p = 0; p < LD_PIPES; p++) begin
-      pick_o |= pick[p];
-      replay_d[p]        = '0;
-      replay_d[p].valid  = pick_valid[p];
-      replay_d[p].lq_ptr = pick_ptr[p];
-    end
+  // ===========================================================================
+  // Issue port cap
+  // ===========================================================================
 
-    // A split load half takes pipe 0, and the oldest pick moves to pipe 1
-    if (half_req_i.valid) begin
-      pick_o             = pick[0];
-      replay_d[0]        = half_req_i;
-      replay_d[1]        = '0;
-      replay_d[1].valid  = pick_valid[0];
-      replay_d[1].lq_ptr = pick_ptr[0];
+  // A pipe whose issue ready has been low for three cycles takes no replay.
+  // Both pipes are filled only if that leaves one of them open in the next
+  // cycle, so the oldest ready load always finds a pipe.
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      pipe_open[p] = low_run_q[p] != LowRunMax;
+      pipe_last[p] = low_run_q[p] == LowRunMax - low_run_t'(1);
     end
   end
 
-  // Issue ready falls in the same cycle as the replay it makes room for
+  assign fill_both = &pipe_open && !(&pipe_last);
+
+  // The half waits for a cycle in which the oldest pick can still go to pipe 1
+  assign half_take    = half_req_i.valid && fill_both;
+  assign half_ready_o = fill_both;
+
+  // ===========================================================================
+  // Pipe fill
+  // ===========================================================================
+
+  // Oldest pick to pipe 1 when a half takes pipe 0 or pipe 0 is closed
+  always_comb begin
+    pick_o   = pick[0];
+    replay_d = '0;
+
+    if (half_take || !pipe_open[0]) begin
+      replay_d[0]        = half_take ? half_req_i : '0;
+      replay_d[1].valid  = pick_valid[0];
+      replay_d[1].lq_ptr = pick_ptr[0];
+    end else begin
+      replay_d[0].valid  = pick_valid[0];
+      replay_d[0].lq_ptr = pick_ptr[0];
+      if (fill_both) begin
+        replay_d[1].valid  = pick_valid[1];
+        replay_d[1].lq_ptr = pick_ptr[1];
+        pick_o |= pick[1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      low_run_d[p] = replay_d[p].valid ? low_run_q[p] + low_run_t'(1) : '0;
+    end
+  end
+
+  // Issue ready falls in the same cycle as the replay it makes room for. The
+  // run starts at one because ready is low in the first cycle after reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_q      <= '0;
       issue_ready_q <= '0;
+      low_run_q     <= {LD_PIPES{low_run_t'(1)}};
     end else begin
-      replay_q <= replay_d;
+      replay_q  <= replay_d;
+      low_run_q <= low_run_d;
       for (int p = 0; p < LD_PIPES; p++) begin
         issue_ready_q[p] <= !replay_d[p].valid;
       end
@@ -87,10 +132,18 @@ module hw_lsu_lq_select
   `HW_ASSERT_NEVER(
       a_replay_same,
       replay_o[0].valid && replay_o[1].valid && (replay_o[0].lq_ptr == replay_o[1].lq_ptr))
-  `HW_ASSERT_NEVER(a_replay_order, replay_o[1].valid && !replay_o[0].valid)
-  `HW_ASSERT(
-      a_oldest_offered,
-      pick_valid[0] |-> replay_d[half_req_i.valid].valid && (replay_d[half_req_i.valid].lq_ptr == pick_ptr[0]))
+  `HW_ASSERT_NEVER(a_replay_order, replay_d[1].valid && !replay_d[0].valid && pipe_open[0])
+  `HW_ASSERT_NEVER(a_pipes_closed, !(|pipe_open))
+  `HW_ASSERT(a_oldest_offered,
+             pick_valid[0] |->
+                 replay_d[0].valid && !replay_d[0].half && (replay_d[0].lq_ptr == pick_ptr[0])
+                 || replay_d[1].valid && (replay_d[1].lq_ptr == pick_ptr[0]))
+  `HW_ASSERT(a_half_wait, !half_ready_o [* 2] |=> half_ready_o)
+
+  // Issue port cap
+  for (genvar p = 0; p < LD_PIPES; p++) begin : g_assert_ready
+    `HW_ASSERT(a_ready_open, !issue_ready_o[p] [* 3] |=> issue_ready_o[p])
+  end
 
   // A ready load that is passed over loses its cycle to an older one
   for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_assert_pick

@@ -25,10 +25,12 @@ module hw_lsu_order_split
 
     // Halves through pipe 0
     output lq_replay_t ld_half_req_o,
+    input  logic       ld_half_ready_i,
     input  half_rsp_t  ld_half_i,
     input  logic       fill_take_i,
     input  l1d_fill_t  fill_i,
     output st_replay_t st_half_req_o,
+    input  logic       st_half_ready_i,
     input  half_rsp_t  st_half_i,
 
     // Outcome
@@ -50,7 +52,7 @@ module hw_lsu_order_split
   typedef enum logic [1:0] {
     SPLIT_IDLE = 2'd0,
     SPLIT_SEND = 2'd1,  // half request to pipe 0
-    SPLIT_WAIT = 2'd2,  // half in the pipe
+    SPLIT_WAIT = 2'd2,  // half offered or in the pipe
     SPLIT_FILL = 2'd3   // load half missed, waiting for its miss data
   } split_state_e;
 
@@ -210,7 +212,7 @@ module hw_lsu_order_split
         end
       end
 
-      // The replay select takes the request in the next cycle
+      // The replay select takes the request from the next cycle on
       SPLIT_SEND: begin
         if (kill_i) begin
           state_d = SPLIT_IDLE;
@@ -225,6 +227,14 @@ module hw_lsu_order_split
       end
 
       SPLIT_WAIT, SPLIT_FILL: begin
+        // Pipe 0 can stay closed to a half for two cycles, so the request is held until taken
+        if (!kill_i && ld_req_q.valid && !ld_half_ready_i) begin
+          ld_req_d = ld_req_q;
+        end
+        if (!kill_i && st_req_q.valid && !st_half_ready_i) begin
+          st_req_d = st_req_q;
+        end
+
         if ((state_q == SPLIT_WAIT) && half_rsp.valid && (part_q == PART_HIGH)
             && ((half_rsp.status == HALF_DATA) || (half_rsp.status == HALF_MISS))) begin
           ppn_hi_d = half_rsp.ppn;
@@ -307,8 +317,12 @@ module hw_lsu_order_split
   `HW_ASSERT_NEVER(a_half_unexpected,
                    (ld_half_i.valid || st_half_i.valid) && (state_q != SPLIT_WAIT))
   `HW_ASSERT_NEVER(a_start_busy, start_i && (state_q != SPLIT_IDLE))
-  `HW_ASSERT(a_half_req_pulse, ld_half_req_o.valid |=> !ld_half_req_o.valid)
-  `HW_ASSERT(a_st_half_req_pulse, st_half_req_o.valid |=> !st_half_req_o.valid)
+  `HW_ASSERT(a_half_req_pulse, ld_half_req_o.valid && ld_half_ready_i |=> !ld_half_req_o.valid)
+  `HW_ASSERT(a_st_half_req_pulse, st_half_req_o.valid && st_half_ready_i |=> !st_half_req_o.valid)
+  `HW_ASSERT_HANDSHAKE(a_half_req_held, ld_half_req_o.valid && !kill_i, ld_half_ready_i,
+                       ld_half_req_o)
+  `HW_ASSERT_HANDSHAKE(a_st_half_req_held, st_half_req_o.valid && !kill_i, st_half_ready_i,
+                       st_half_req_o)
   `HW_ASSERT_NEVER(a_store_probe, st_half_req_o.valid && (st_half_req_o.mask == '0))
   `HW_ASSERT_NEVER(a_probe_miss,
                    ld_half_i.valid && (ld_half_i.status == HALF_MISS) && (part_q == PART_PROBE))

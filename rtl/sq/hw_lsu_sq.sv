@@ -27,6 +27,7 @@ module hw_lsu_sq
     // Store pipes
     output st_replay_t [ST_PIPES-1:0] replay_o,
     input  st_replay_t                half_req_i,
+    output logic                      half_ready_o,
     output logic       [ST_PIPES-1:0] issue_ready_o,
     input  sq_ptr_t    [ST_PIPES-1:0] rd_ptr_i,
     output sq_rd_t     [ST_PIPES-1:0] rd_o,
@@ -418,7 +419,18 @@ module hw_lsu_sq
 
   // A flush in the pick cycle is applied after the pick, to keep the ROB id compare off
   // the priority chain. Killed entries are the youngest, so only the later picks can die.
+  typedef logic [1:0] low_run_t;
+
+  localparam low_run_t LowRunMax = 2'd3;
+
+  st_replay_t [ST_PIPES-1:0] pick_replay;
   st_replay_t [ST_PIPES-1:0] replay_d;
+  low_run_t   [ST_PIPES-1:0] low_run_d;
+  low_run_t   [ST_PIPES-1:0] low_run_q;
+  logic       [ST_PIPES-1:0] pipe_open;
+  logic       [ST_PIPES-1:0] pipe_last;
+  logic                      fill_both;
+  logic                      half_take;
 
   hw_lsu_sq_pick #(
       .Depth(SQ_DEPTH)
@@ -431,28 +443,55 @@ module hw_lsu_sq
       .onehot_o(replay_pick)
   );
 
-  // A split store half takes pipe 0, and the oldest pick moves to pipe 1
-  assign replay_grant = half_req_i.valid ? replay_pick[0] : (replay_pick[0] | replay_pick[1]);
-
+  // Issue port cap, as in the LQ replay select
   always_comb begin
     for (int p = 0; p < ST_PIPES; p++) begin
-      replay_d[p]        = '0;
-      replay_d[p].valid  = replay_pick_valid[p] && !(|(replay_pick[p] & kill));
-      replay_d[p].sq_ptr = replay_ptr[p];
-    end
-    if (half_req_i.valid) begin
-      replay_d[1] = replay_d[0];
-      replay_d[0] = half_req_i;
+      pipe_open[p] = low_run_q[p] != LowRunMax;
+      pipe_last[p] = low_run_q[p] == LowRunMax - low_run_t'(1);
     end
   end
 
-  // The pipe takes the replay in the cycle that its issue port is not ready
+  assign fill_both = &pipe_open && !(&pipe_last);
+  assign half_take = half_req_i.valid && fill_both;
+  assign half_ready_o = fill_both;
+
+  assign replay_grant = (fill_both && !half_req_i.valid) ? (replay_pick[0] | replay_pick[1])
+                                                         : replay_pick[0];
+
+  // Oldest pick to pipe 1 when a half takes pipe 0 or pipe 0 is closed
+  always_comb begin
+    for (int p = 0; p < ST_PIPES; p++) begin
+      pick_replay[p]        = '0;
+      pick_replay[p].valid  = replay_pick_valid[p] && !(|(replay_pick[p] & kill));
+      pick_replay[p].sq_ptr = replay_ptr[p];
+    end
+
+    replay_d = '0;
+    if (half_take || !pipe_open[0]) begin
+      replay_d[0] = half_take ? half_req_i : '0;
+      replay_d[1] = pick_replay[0];
+    end else begin
+      replay_d[0] = pick_replay[0];
+      if (fill_both) begin
+        replay_d[1] = pick_replay[1];
+      end
+    end
+
+    for (int p = 0; p < ST_PIPES; p++) begin
+      low_run_d[p] = replay_d[p].valid ? low_run_q[p] + low_run_t'(1) : '0;
+    end
+  end
+
+  // The pipe takes the replay in the cycle that its issue port is not ready. The run
+  // starts at one because ready is low in the first cycle after reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_o      <= '0;
       issue_ready_o <= '0;
+      low_run_q     <= {ST_PIPES{low_run_t'(1)}};
     end else begin
-      replay_o <= replay_d;
+      replay_o  <= replay_d;
+      low_run_q <= low_run_d;
       for (int p = 0; p < ST_PIPES; p++) begin
         issue_ready_o[p] <= !replay_d[p].valid;
       end
@@ -536,9 +575,12 @@ module hw_lsu_sq
     `HW_ASSERT(a_s1_wrap, s1_i[p].valid |-> (s1_i[p].sq_ptr.wrap == wrap_vec[s1_i[p].sq_ptr.idx]))
     `HW_ASSERT_NEVER(a_replay_with_issue, replay_o[p].valid && issue_ready_o[p])
     `HW_ASSERT_KNOWN(a_replay_known, replay_o[p].valid)
+    `HW_ASSERT(a_ready_open, !issue_ready_o[p] [* 3] |=> issue_ready_o[p])
     `HW_ASSERT_KNOWN(a_cmpl_known, cmpl_valid_o[p])
   end
 
+  `HW_ASSERT_NEVER(a_pipes_closed, !(|pipe_open))
+  `HW_ASSERT(a_half_wait, !half_ready_o [* 2] |=> half_ready_o)
   `HW_ASSERT_NEVER(a_s1_same_entry,
                    s1_i[0].valid && s1_i[1].valid && (s1_i[0].sq_ptr.idx == s1_i[1].sq_ptr.idx))
   `HW_ASSERT_NEVER(

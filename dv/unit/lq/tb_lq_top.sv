@@ -37,6 +37,7 @@ module tb_lq_top
       .flush_valid_i  (u_if.flush_valid),
       .flush_rob_id_i (u_if.flush_rob_id),
       .half_req_i     ('0),
+      .half_ready_o   (),
       .replay_o       (u_if.replay),
       .issue_ready_o  (u_if.issue_ready),
       .rd_ptr_i       (u_if.rd_ptr),

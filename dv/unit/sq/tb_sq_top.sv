@@ -56,6 +56,7 @@ module tb_sq_top
       .flush_rob_id_i   (drive.flush_rob_id),
       .replay_o         (sample.replay),
       .half_req_i       ('0),
+      .half_ready_o     (),
       .issue_ready_o    (sample.issue_ready),
       .rd_ptr_i         (rd_ptr),
       .rd_o             (sample.rd),
