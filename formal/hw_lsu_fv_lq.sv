@@ -61,6 +61,7 @@ module hw_lsu_fv_lq
   rob_id_t                      flush_rob_id;
   lq_replay_t  [  LD_PIPES-1:0] replay;
   logic        [  LD_PIPES-1:0] issue_ready;
+  logic                         half_ready;
   lq_rd_t      [  LD_PIPES-1:0] rd;
   entry_vec_t                   owed;
   lq_barrier_t                  barrier;
@@ -87,6 +88,7 @@ module hw_lsu_fv_lq
       .flush_rob_id_i (flush_rob_id),
       .replay_o       (replay),
       .half_req_i     (half_req_i),
+      .half_ready_o   (half_ready),
       .issue_ready_o  (issue_ready),
       .rd_ptr_i       (rd_ptr_i),
       .rd_o           (rd),
@@ -411,6 +413,48 @@ module hw_lsu_fv_lq
   end
 
   // ===========================================================================
+  // Issue port cap
+  // ===========================================================================
+
+  typedef logic [2:0] run_cnt_t;
+
+  run_cnt_t [LD_PIPES-1:0] ready_low_q;
+  run_cnt_t [LD_PIPES-1:0] ready_low;
+  run_cnt_t                half_low_q;
+  run_cnt_t                half_low;
+
+  // Consecutive cycles of low issue ready and of low half ready, up to this one
+  always_comb begin
+    for (int p = 0; p < LD_PIPES; p++) begin
+      ready_low[p] = issue_ready[p] ? '0 : ready_low_q[p] + run_cnt_t'(1);
+    end
+    half_low = half_ready ? '0 : half_low_q + run_cnt_t'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_low_q <= '0;
+      half_low_q  <= '0;
+    end else begin
+      ready_low_q <= ready_low;
+      half_low_q  <= half_low;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((CheckBound || CheckPipe) && !init_q && rst_ni) begin
+      // Section 3.2: issue ready is never low in more than three consecutive
+      // cycles, and a split half waits at most two cycles for pipe 0
+      for (int p = 0; p < LD_PIPES; p++) begin
+        assert (ready_low[p] <= run_cnt_t'(3));
+        assert (ready_low[p] == run_cnt_t'(u_dut.u_select.low_run_q[p]));
+      end
+      assert (half_low <= run_cnt_t'(2));
+      assert (ready_low[0] != run_cnt_t'(3) || ready_low[1] != run_cnt_t'(3));
+    end
+  end
+
+  // ===========================================================================
   // Ready load behind older ones, and the miss wait
   // ===========================================================================
 
@@ -557,11 +601,11 @@ module hw_lsu_fv_lq
   // Each pipe carries a replayed or newly issued load from L0 to L4, so that
   // a load comes back to the LQ exactly four cycles after its L0. The L4
   // outcome stays free. No split load runs, so pipe 0 takes no half. A load
-  // picked in cycle t is ready again in t + 6 at the earliest, and two
-  // loads are picked a cycle, so the LQ_DEPTH - 1 older loads hold off a
-  // ready load for fewer than LQ_DEPTH / 2 cycles. This holds only while
-  // LQ_DEPTH - 1 < 12, and not at the full LQ depth.
-  localparam int unsigned PipeBound = LQ_DEPTH / 2;
+  // picked in cycle t is ready again in t + 6 at the earliest. Under the issue
+  // port cap a waiting load sees at least eight picks in any six cycles, so
+  // the seven older loads of an eight-entry LQ hold it off for at most five
+  // cycles. This does not carry to the full LQ depth.
+  localparam int unsigned PipeBound = 6;
 
   typedef struct packed {
     logic    valid;
@@ -591,6 +635,23 @@ module hw_lsu_fv_lq
       if (issue_valid_i[p] && issue_ready[p]) begin
         issued_set[issue_idx_i[p]] = 1'b1;
       end
+    end
+  end
+
+  // Entries picked while the tracked load waits, and the number of picks
+  entry_vec_t wait_picked_q;
+  ready_cnt_t wait_picks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_picked_q <= '0;
+      wait_picks_q  <= '0;
+    end else if (tracked_ready && !u_dut.replay_pick[track_q]) begin
+      wait_picked_q <= wait_picked_q | u_dut.replay_pick;
+      wait_picks_q  <= wait_picks_q + ready_cnt_t'($countones(u_dut.replay_pick));
+    end else begin
+      wait_picked_q <= '0;
+      wait_picks_q  <= '0;
     end
   end
 
@@ -661,6 +722,16 @@ module hw_lsu_fv_lq
       // picked within PipeBound cycles at this LQ depth
       if (tracked_ready) begin
         assert (ready_wait_q < ready_cnt_t'(PipeBound));
+      end
+
+      // Induction strengthening: every pick made while the tracked load
+      // waits takes an entry that was not picked before in that wait, and
+      // that entry stays out of the candidates for the rest of the wait
+      assert (wait_picks_q == ready_cnt_t'($countones(wait_picked_q)));
+      assert ((wait_picked_q & candidate) == '0);
+      assert (!wait_picked_q[track_q]);
+      if (ready_wait_q == '0) begin
+        assert (wait_picked_q == '0);
       end
     end
   end

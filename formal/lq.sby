@@ -22,7 +22,8 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-smtbmc yices
+~pipe: smtbmc yices
+pipe: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D SYNTHESIS -D HW_LSU_LQ_DEPTH=8 -D HW_LSU_SQ_DEPTH=9 -D HW_LSU_CSB_DEPTH=4 -D HW_LSU_SSIT_DEPTH=16 -D HW_LSU_LFST_DEPTH=4 -f rtl/hw_lsu.f formal/hw_lsu_fv_lq.sv --top hw_lsu_fv_lq
