@@ -444,7 +444,9 @@ A store, SC or AMO is issued once on either store pipe with ``st_issue_i`` =
 {SQ pointer, base, 12-bit signed offset}. ``st_issue_ready_o[p]`` is a flop.
 It is low in every cycle in which the SQ replays a store into pipe *p* after a
 DTLB miss or runs a part of a crossing store at the ROB head, and during
-reset.
+reset. Outside reset it is never low in more than three consecutive cycles,
+so an issue offered on either pipe is taken within four cycles, however
+often stores miss the DTLB.
 
 The store data is given once on either store data port, ``st_data_i`` = {SQ
 pointer, 64-bit register value}. It is always accepted, may come before or
@@ -1080,7 +1082,9 @@ The properties are proven in the form below.
    ``lq_bound``: a finished load at the ROB head leaves the LQ within the
    bound of Section 9.5, and a retired load leaves in the next cycle. A
    parked load whose wake condition holds is ready in the next cycle, and
-   the oldest ready load is offered for replay in the next cycle.
+   the oldest ready load is offered for replay in the next cycle. Neither
+   load issue ready is low in more than three consecutive cycles, and the
+   replay select refuses a split half in at most two consecutive cycles.
    Both tasks also prove the property 4 assertions of their harness, on
    which their induction rests.
    ``lq_wait``: a ready load that is not the oldest is picked for replay
@@ -1092,16 +1096,18 @@ The properties are proven in the form below.
    ``lq_pipe``: the same harness with a model of the two load pipes, which
    carry each replayed or issued load from L0 to L4 and return it to the LQ
    four cycles after its L0 with a free outcome, and without the bound on
-   returns. A ready load that is not the oldest is picked within *N*\ L / 2
-   = 4 cycles. The pipes' hold alone bounds the wait here, because a load
-   picked in cycle *t* is ready again in *t* + 6 at the earliest and seven
-   older loads cannot fill two picks a cycle for four cycles. At 64 entries
-   63 older loads can, so this result does not carry to the full LQ and the
-   bound of ``lq_wait`` is the one that does. It is an unbounded proof, and
-   its depth of 8 covers the four pipe stages and the four-cycle wait, so
-   that every state of the induction has a pipe history of its own passes.
-   Split loads are left out, because a half takes pipe 0 and halves the
-   picks.
+   returns. A ready load that is not the oldest is picked within six
+   cycles. The pipes' hold alone bounds the wait here, because a load
+   picked in cycle *t* is ready again in *t* + 6 at the earliest, and under
+   the issue port rule of Section 3.2 the select makes at least eight picks
+   in any six cycles in which a load waits, which seven older loads cannot
+   fill. At 64 entries 63 older loads can, so this result does not carry to
+   the full LQ and the bound of ``lq_wait`` is the one that does. It is an
+   unbounded proof at depth 8. Its induction also rests on the invariant
+   that each pick made while the load waits takes an entry that was not
+   picked before in that wait, and that such an entry is no candidate for
+   the rest of the wait. Split loads are left out, because a half takes
+   pipe 0.
    ``order_wmo``, ``order_tso``: a load, LR, SC, AMO, FENCE or FENCE.I that
    waits at the ROB head for the ordering unit is finished (its done pulse
    to the LQ) by the seventh cycle of its wait that is not an input wait.
@@ -1142,7 +1148,8 @@ Property Module               Assertions
 5        ``hw_lsu_sq_drain``  ``a_committed_unoffered``
 5        ``hw_lsu_lq``        ``a_retire_frees``
 5        ``hw_lsu_lq_entry``  ``a_wake_unparks``
-5        ``hw_lsu_lq_select`` ``a_oldest_offered``, ``a_older_picked``
+5        ``hw_lsu_lq_select`` ``a_oldest_offered``, ``a_older_picked``,
+                              ``a_ready_open``, ``a_half_wait``
 5        ``hw_lsu_lq``        ``a_miss_owed``
 5        ``hw_lsu_lq_entry``  ``a_fill_unparks``
 5        ``hw_lsu_order``     ``a_head_own_bound``
@@ -1241,7 +1248,9 @@ one of them holds.
 Symbol    Environment bound
 ========= ==================================================================
 *I*       The scheduler issues the address of an operation, and the data of
-          a store, SC or AMO, within *I* cycles of its D0.
+          a store, SC or AMO, within *I* cycles of its D0. The bound rests
+          on issue ports that open at least one cycle in four (Sections 3.2
+          and 3.3).
 *W*       The DTLB answers in the cycle of the request (Section 4.1) and
           sends the refill pulse of a miss within *W* cycles of the miss.
 *M*       The L1D answers a load request in L3 (Section 4.2) and sends the
@@ -1305,7 +1314,11 @@ A parked load with wait reason 1 to 8 whose wake condition holds in cycle
 *t* is ready for replay in cycle *t* + 1, unless it has left the LQ,
 entered a pipe or finished by then. The oldest ready load of a cycle is
 picked in that cycle and offered for replay in the next, on pipe 0, or on
-pipe 1 when a split half takes pipe 0 (``lq_bound``).
+pipe 1 when a split half takes pipe 0 or the rule of Section 3.2 closes
+pipe 0 (``lq_bound``). That rule costs it no cycle, because the select fills
+both pipes only when one of them stays open in the next cycle. A split half
+at the ROB head waits at most two cycles for pipe 0, in the load and the
+store pipes alike.
 
 A ready load that is not the oldest loses a cycle only to an older ready
 load, which is picked in that cycle (``a_older_picked``). Each older load
@@ -1320,7 +1333,9 @@ an older load comes back ready depends on the wake events and the pipe
 outcomes, which the LQ does not decide, and the RTL has no rule that
 limits it. A bound on *K* is therefore an environment bound. It is not
 needed for the oldest load that has not finished, which is every load once
-it is the oldest LSU operation that has not retired.
+it is the oldest LSU operation that has not retired. If the scheduler has
+not issued that load yet, it is issued within *I* (Section 9.5), however
+often other loads come back ready.
 
 A load parked on miss data (wait reason 9) always has the owed bit of its
 index set, so the L1D owes it miss data, and it is ready or finished in the
@@ -1359,8 +1374,8 @@ Load               *I* + *W* + *C* + *N*\ L (*M*\ F + *P*) + *M* + 4\ *P* +
 LR, SC, AMO        *I* + *W* + 2\ *P* + *C* + 7 + *G*\ A + *A*\ R + *R*
 FENCE, FENCE.I     *C* + 7 + *R*
 Split load         *I* + 2\ *W* + *C* + *N*\ L (*M*\ F + *P*) + 2\ *M* +
-                   6\ *P* + 2\ *R* + *F*
-Split store        *I* + 2\ *W* + *C* + 4\ *P* + *R*
+                   6 (*P* + 2) + 2\ *R* + *F*
+Split store        *I* + 2\ *W* + *C* + 4 (*P* + 2) + *R*
 ================== ==========================================================
 
 A load can pass through a DTLB miss, a wait on a store or a CSB entry that
@@ -1371,7 +1386,8 @@ MSHR while the load waits, unless an invalidation drops its miss data, so
 the load is refused at most *N*\ L times. A load that a replay request
 names is flushed within *F*. The split sequencer sends each half of a split
 load through pipe 0, so it adds a second translation, a second miss and two
-passes.
+passes. The wait of a half for pipe 0 (Section 9.5.1) is added to every pass
+of a split access.
 
 The ROB retires in order, and fewer than *N*\ L + *N*\ S LSU operations are
 older than any operation. An operation of kind *X* that is accepted in D0
@@ -1390,6 +1406,8 @@ CSB write within *A*\ C + 80 + *S*                ``bound_wmo``,
 Committed store to the CSB within *N*\ S + *T*    ``sq_bound``
 Retired operation leaves its queue next cycle     ``lq_bound``, ``sq_bound``
 Wake to ready, oldest ready offered next cycle    ``lq_bound``
+Issue ports open one cycle in four, half waits    ``lq_bound``, reasoning on
+of at most two cycles                             the same SQ select logic
 Ready load behind older ones, miss wait           ``lq_wait``, ``lq_pipe``
 Ordering unit within seven own cycles             ``order_wmo``,
                                                   ``order_tso``

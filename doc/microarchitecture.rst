@@ -275,7 +275,8 @@ store address pulse, which wakes loads waiting in conservative mode. A store
 that missed waits in the SQ and is replayed into a store pipe after a DTLB
 refill pulse, including one that arrives in its S1 cycle. The SQ chooses up
 to two such stores a cycle, oldest first, and lowers the store issue ready of
-a pipe in the cycle in which it replays into that pipe.
+a pipe in the cycle in which it replays into that pipe. It closes a pipe
+after three such cycles in a row, as the LQ does (Section 8.3).
 
 The prefetch is skipped while the L1D is offline and when its line equals the
 last line prefetched by the same pipe. A part of a split store at the ROB head
@@ -906,6 +907,27 @@ of the next cycle. The load issue ready of a pipe is lowered in the cycle in
 which it receives a replay, so issue and replay never collide. Every pass
 through a pipe ends in an L4 outcome unless a flush kills the load.
 
+The select counts for each pipe the consecutive cycles in which its issue
+ready has been low (``low_run_q``, one after reset, because ready is low in
+the first cycle). A pipe whose count is three is closed and takes no replay.
+Both pipes are filled only while both are open and their counts are not both
+two, because otherwise both would be closed in the next cycle. One pipe is
+therefore open in every cycle, and the oldest ready entry is picked in every
+cycle. The pipes are filled as in the table below.
+
+=========================================== ============ ============
+Case                                        Pipe 0       Pipe 1
+=========================================== ============ ============
+Both pipes may be filled, no split half     oldest pick  second pick
+Both pipes may be filled, split half        split half   oldest pick
+Pipe 0 closed                               none         oldest pick
+Pipe 0 open, both may not be filled         oldest pick  none
+=========================================== ============ ============
+
+A split half that arrives in a cycle in which both pipes may not be filled
+waits. The SQ fills its store pipes after a DTLB miss by
+the same rules.
+
 8.4 Miss data
 -------------
 
@@ -1153,15 +1175,16 @@ page can only be found from it. The SQ reports a split store complete only
 after the ordering unit has marked it split done.
 
 At the head, the sequencer ``hw_lsu_order_split`` sends each part through the
-replay slot of pipe 0, a load pipe for a load and a store pipe for a store. It
-raises a half request for one cycle, the replay select of that queue gives the
-next cycle's pipe 0 slot to it and lowers that pipe's issue ready, and the
-oldest ready replay that the select had picked for pipe 0 moves to pipe 1. A
-part carries its own page, doubleword and byte mask, and it is translated in
-L1 or S1 unless it carries a physical page. It raises no wakeup and changes no
-LQ or SQ entry state, except that a load part that misses sets the
-response-owed bit of its index. Its outcome returns to the sequencer from L4
-(load) or S3 (store). A part that misses in the DTLB, or that the L1D
+replay slot of pipe 0, a load pipe for a load and a store pipe for a store.
+It raises a half request and holds it until the replay select of that queue
+takes it (Section 8.3). The select gives the next cycle's pipe 0 slot to the
+half and lowers that pipe's issue ready, and the oldest ready replay moves to
+pipe 1. A flush of the head operation withdraws a request that is not yet
+taken. A part carries its own page, doubleword and byte mask, and it is
+translated in L1 or S1 unless it carries a physical page. It raises no wakeup
+and changes no LQ or SQ entry state, except that a load part that misses sets
+the response-owed bit of its index. Its outcome returns to the sequencer from
+L4 (load) or S3 (store). A part that misses in the DTLB, or that the L1D
 refuses, is sent again when the outcome returns.
 
 The parts are sent in the order of the table below. Every page of a split
