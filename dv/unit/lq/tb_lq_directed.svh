@@ -950,7 +950,7 @@ class tb_lq_directed extends tb_lq_tests;
   // Replay select
   // ===========================================================================
 
-  // Many loads woken in one cycle replay two a cycle, oldest first, across
+  // Many loads woken in one cycle replay in every cycle, oldest first, across
   // the wrap of the ring
   task automatic replay_oldest_first();
     int     first;
@@ -990,12 +990,15 @@ class tb_lq_directed extends tb_lq_tests;
       a = int'(lq_age(env.replay_seen[n], ptr(first)));
       check(a > last_age, $sformatf("replay of age %0d after age %0d", a, last_age));
       last_age = a;
+      // The issue port cap allows one or two replays a cycle, never none
       if (env.replay_cycle[n] != last_cycle) begin
-        check(last_cycle < 0 || per_cycle == 2, "fewer than two replays in a cycle with more ready");
+        check(last_cycle < 0 || env.replay_cycle[n] == last_cycle + 1,
+              "a cycle without a replay while loads were ready");
         per_cycle  = 0;
         last_cycle = env.replay_cycle[n];
       end
       per_cycle++;
+      check(per_cycle <= LD_PIPES, "more replays in a cycle than pipes");
     end
     check(last_age == 39, $sformatf("youngest replayed load has age %0d, expected 39", last_age));
     env.drain(400);

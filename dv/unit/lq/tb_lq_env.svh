@@ -17,6 +17,7 @@ class tb_lq_env;
   longint          reset_release;
   longint          last_progress;
   longint          last_flush;
+  int unsigned     low_run          [LD_PIPES];
 
   // Traffic sources that run on their own
   bit              auto_dispatch = 1;
@@ -225,6 +226,7 @@ class tb_lq_env;
     mshr_req     = 1'b0;
     addr_req     = 1'b0;
     last_flush   = -10;
+    low_run      = '{default: 1};
   endfunction
 
   // Stale miss data from before the reset is delivered while the L1D is
@@ -598,6 +600,24 @@ class tb_lq_env;
     int                  count  = 0;
     int                  youngest_age = -1;
     int                  idx;
+    bit                  open [LD_PIPES];
+    bit                  last [LD_PIPES];
+    int                  room;
+
+    // Pipes open in the pick cycle. A pipe whose issue ready has been low for
+    // three cycles takes nothing, and both pipes take a replay only while that
+    // leaves one of them open.
+    for (int p = 0; p < LD_PIPES; p++) begin
+      open[p] = low_run[p] < 3;
+      last[p] = low_run[p] == 2;
+    end
+    room = (open[0] && open[1] && !(last[0] && last[1])) ? 2 : (open[0] || open[1]) ? 1 : 0;
+    if (room == 0) error("both load pipes closed to replays");
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (vif.replay[p].valid && !open[p])
+        error($sformatf("replay into pipe %0d after three cycles of low issue ready", p));
+      low_run[p] = vif.replay[p].valid ? low_run[p] + 1 : 0;
+    end
 
     for (int p = 0; p < LD_PIPES; p++) begin
       if (!vif.replay[p].valid) continue;
@@ -622,12 +642,13 @@ class tb_lq_env;
       end
     end
 
-    // Skipped only behind two older replays, and not right after a flush
+    // Skipped only behind older replays that fill the open pipes, and not
+    // right after a flush
     if (last_flush == cycle - 1) return;
     for (int i = 0; i < LQ_DEPTH; i++) begin
       if (!live(i) || picked[i] || ent[i].state != ST_PARK) continue;
       if (ent[i].ready_sure < 0 || ent[i].ready_sure > cycle) continue;
-      if (count < LD_PIPES || youngest_age > int'(age(ent[i].ptr)))
+      if (count < room || youngest_age > int'(age(ent[i].ptr)))
         error($sformatf("ready entry %0d (%s, parked %0d, may %0d, sure %0d, blocked %b) not replayed",
                         i, ent[i].reason.name(), ent[i].park_cycle, ent[i].ready_may,
                         ent[i].ready_sure, ent[i].blocked));

@@ -44,6 +44,7 @@ class tb_sq_env;
   tb_sq_drive_t cur;
   bit           in_reset;
   longint       since_reset;
+  int unsigned  low_run       [ST_PIPES];
   bit           ready_next;
   bit           trace;
 
@@ -743,8 +744,33 @@ class tb_sq_env;
   function void check_replays(tb_sq_sample_t s);
     int youngest_age;
     int idle_pipes;
+    bit open [ST_PIPES];
+    bit last [ST_PIPES];
+    int room;
     youngest_age = -1;
     idle_pipes   = 0;
+
+    // Pipes open in the pick cycle, counted from the low issue ready of the
+    // first cycle after reset. A pipe whose issue ready has been low for three
+    // cycles takes nothing, and both pipes take a replay only while that
+    // leaves one of them open.
+    if (since_reset == 0) begin
+      low_run = '{default: 1};
+      return;
+    end
+    for (int p = 0; p < ST_PIPES; p++) begin
+      open[p] = low_run[p] < 3;
+      last[p] = low_run[p] == 2;
+    end
+    room = (open[0] && open[1] && !(last[0] && last[1])) ? 2 : (open[0] || open[1]) ? 1 : 0;
+    if (room == 0) tb_error("both store pipes closed to replays");
+    for (int p = 0; p < ST_PIPES; p++) begin
+      if (s.replay[p].valid && !open[p]) begin
+        tb_error($sformatf("replay into store pipe %0d after three cycles of low issue ready", p));
+      end
+      low_run[p] = s.replay[p].valid ? low_run[p] + 1 : 0;
+    end
+
     for (int p = 0; p < ST_PIPES; p++) begin
       if (s.replay[p].valid && model.live(s.replay[p].sq_ptr)) begin
         int age;
@@ -753,6 +779,7 @@ class tb_sq_env;
       end
       if (!s.replay[p].valid) idle_pipes++;
     end
+    idle_pipes = idle_pipes - (ST_PIPES - room);
     for (int i = 0; i < SQ_DEPTH; i++) begin
       tb_sq_entry e;
       e = model.entry[i];
