@@ -1023,30 +1023,30 @@ keeps its own reference state (a reference queue, the stores each CSB entry
 holds, a chosen load's older stores) and compares the unit against it with
 immediate assertions. A harness reads a few internal signals where no port
 shows the state, and it names them. The proofs are listed in the table
-below, with the figures of one ``make formal`` run. It took 6 min 14 s on
-the 8-core machine with four proofs at a time (``FORMAL_JOBS=4``), while
-other jobs kept the load average near 20, and the elaboration check before
-the proofs took 7 s.
+below, with the figures of one ``make formal`` run. It took 4 min 32 s on
+the 8-core machine with three proofs at a time (``FORMAL_JOBS=3``), while
+other jobs kept the load average near 13, and the elaboration check before
+the proofs took 5 s.
 
 ========== ======== =================== ============ ===== ======= ======
 Proof      Property Module              Method       Depth Result  Time
 ========== ======== =================== ============ ===== ======= ======
-fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    10 s
-lq         4        ``hw_lsu_lq``       k-induction  3     pass    92 s
-sq         4        ``hw_lsu_sq``       k-induction  3     pass    142 s
-sq_bound   4, 5     ``hw_lsu_sq``       k-induction  3     pass    160 s
-lq_bound   4, 5     ``hw_lsu_lq``       k-induction  3     pass    145 s
-lq_wait    4, 5     ``hw_lsu_lq``       k-induction  3     pass    152 s
-lq_pipe    4, 5     ``hw_lsu_lq``       k-induction  8     pass    187 s
-order_wmo  5        ``hw_lsu_order``    PDR          none  pass    11 s
-order_tso  5        ``hw_lsu_order``    PDR          none  pass    12 s
-csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    194 s
-csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    82 s
-bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    19 s
-bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    18 s
-lq_cover   4        ``hw_lsu_lq``       cover        20    pass    18 s
-sq_cover   4        ``hw_lsu_sq``       cover        24    pass    99 s
-ord_cover  5        ``hw_lsu_order``    cover        20    pass    4 s
+fwd        1, 2     ``hw_lsu_fwd_pipe`` k-induction  6     pass    3 s
+lq         4        ``hw_lsu_lq``       k-induction  3     pass    26 s
+sq         4        ``hw_lsu_sq``       k-induction  3     pass    108 s
+sq_bound   4, 5     ``hw_lsu_sq``       k-induction  3     pass    87 s
+lq_bound   4, 5     ``hw_lsu_lq``       k-induction  3     pass    65 s
+lq_wait    4, 5     ``hw_lsu_lq``       k-induction  3     pass    48 s
+lq_pipe    4, 5     ``hw_lsu_lq``       k-induction  8     pass    120 s
+order_wmo  5        ``hw_lsu_order``    PDR          none  pass    4 s
+order_tso  5        ``hw_lsu_order``    PDR          none  pass    4 s
+csb_wmo    3, 4     ``hw_lsu_csb``      PDR          none  pass    120 s
+csb_tso    3, 4     ``hw_lsu_csb``      PDR          none  pass    60 s
+bound_wmo  4, 5     ``hw_lsu_csb``      k-induction  3     pass    12 s
+bound_tso  4, 5     ``hw_lsu_csb``      k-induction  3     pass    11 s
+lq_cover   4        ``hw_lsu_lq``       cover        20    pass    12 s
+sq_cover   4        ``hw_lsu_sq``       cover        24    pass    41 s
+ord_cover  5        ``hw_lsu_order``    cover        20    pass    3 s
 ========== ======== =================== ============ ===== ======= ======
 
 The properties are proven in the form below.

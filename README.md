@@ -649,6 +649,9 @@ Each entry below is one known issue, with its reason.
     finishes. The ready-load bound rests on an environment bound on how
     often an older load comes back ready, which the RTL does not limit, and
     the ordering unit proof leaves out accesses that cross a doubleword.
+    The rule that a store issue port is never closed for more than three
+    cycles in a row is checked only by its assertion in simulation, because
+    the SQ proofs take no DTLB miss and so make no replay.
     Properties 1 and 2 take the SQ view of the forwarding unit
     as a free input. The SQ proofs take plain stores only, and the LQ and SQ
     proofs take ROB ids without gaps. The proofs read the RTL with
