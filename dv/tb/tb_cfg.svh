@@ -76,6 +76,10 @@ class tb_cfg;
   int unsigned sc_fail_pct        = 0;
   bit          l1d_prewarm        = 0;
 
+  // A nonzero ld_miss_every makes every Nth load request miss and the others
+  // hit, whether or not the line is present
+  int unsigned ld_miss_every      = 0;
+
   // RVWMO write contract: writes of other lines pass a held write miss
   bit          wr_any_order       = 0;
   int unsigned wr_hold_depth      = 8;

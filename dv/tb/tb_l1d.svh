@@ -49,6 +49,7 @@ class tb_l1d;
   line_addr_t   hot_lines         [          $];
   line_addr_t   last_load_line;
   int unsigned  mshr_busy;
+  int unsigned  load_turn;
 
   // Response of the next request of an LQ index, set by a test. A forced
   // refusal keeps a spare line fetching, so that an MSHR frees later.
@@ -142,6 +143,7 @@ class tb_l1d;
       rsp[p]       = '0;
     end
     mshr_busy        = 0;
+    load_turn        = 0;
     spare_line       = '1;
     fill_valid       = 1'b0;
     wr_ready         = 1'b0;
@@ -243,6 +245,15 @@ class tb_l1d;
     end else if (mshr_busy >= cfg.mshr_count) begin
       rsp[p].status = L1D_REFUSED;
       refusals++;
+    end else if (cfg.ld_miss_every != 0) begin
+      load_turn++;
+      if (load_turn % cfg.ld_miss_every == 0) begin
+        start_miss(p, pa);
+      end else begin
+        rsp[p].status = L1D_HIT;
+        rsp[p].data   = read_as_of(pa, req_cycle[p]);
+        hits++;
+      end
     end else if (present.exists(line) && !rng.chance(cfg.ld_miss_pct)) begin
       rsp[p].status = L1D_HIT;
       rsp[p].data   = read_as_of(pa, req_cycle[p]);

@@ -364,6 +364,35 @@ module tb_protocol_checker
     end
   end
 
+  // ===========================================================================
+  // Closed load issue ports
+  // ===========================================================================
+  // Outside reset a load issue port is low in at most three consecutive
+  // cycles. A longer run is reported once, in its fourth cycle.
+
+  localparam int unsigned IssueClosedMax = 3;
+
+  int unsigned issue_closed_q      [LD_PIPES];
+  int unsigned issue_closed_longest[LD_PIPES] = '{default: 0};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < LD_PIPES; p++) issue_closed_q[p] <= 0;
+    end else begin
+      for (int p = 0; p < LD_PIPES; p++) begin
+        issue_closed_q[p] <= ld_issue_ready_o[p] ? 0 : issue_closed_q[p] + 1;
+        if (!ld_issue_ready_o[p] && issue_closed_q[p] + 1 > issue_closed_longest[p]) begin
+          issue_closed_longest[p] <= issue_closed_q[p] + 1;
+        end
+      end
+    end
+  end
+
+  final begin
+    $display("INFO  load issue ports: longest closed run %0d and %0d cycles, at most %0d allowed",
+             issue_closed_longest[0], issue_closed_longest[1], IssueClosedMax);
+  end
+
   // verilog_format: off
 
   a_replay_flush_bound :
@@ -426,6 +455,12 @@ module tb_protocol_checker
                      ld_issue_valid_i[p] && !ld_issue_ready_o[p] |=>
                      flush_request_i || (ld_issue_valid_i[p] && $stable(ld_issue_i[p])))
     else tb_error($sformatf("testbench: load issue %0d changed before it was taken", p));
+
+    a_issue_open :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !ld_issue_ready_o[p] |-> issue_closed_q[p] != IssueClosedMax)
+    else tb_error($sformatf("load issue port %0d low in more than %0d consecutive cycles",
+                            p, IssueClosedMax));
 
     a_tag_follows_request :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -31,6 +31,7 @@ class tb_scheduler;
   bit             spec_ready       [  preg_t];
 
   // Statistics
+  longint         offer_cycle      [rob_id_t];
   longint         issue_cycle      [rob_id_t];
   int unsigned    loads_issued;
   int unsigned    stores_issued;
@@ -237,11 +238,12 @@ class tb_scheduler;
         int idx;
         idx = pick(0, flush_next, flush_id, head);
         if (idx >= 0) begin
-          ld_valid[p]          = 1'b1;
-          ld_rob[p]            = items[idx].rob_id;
-          ld_payload[p].lq_ptr = items[idx].lq_ptr;
-          ld_payload[p].offset = random_offset();
-          ld_payload[p].base   = base_for(items[idx].op.va, ld_payload[p].offset);
+          ld_valid[p]            = 1'b1;
+          ld_rob[p]              = items[idx].rob_id;
+          ld_payload[p].lq_ptr   = items[idx].lq_ptr;
+          ld_payload[p].offset   = random_offset();
+          ld_payload[p].base     = base_for(items[idx].op.va, ld_payload[p].offset);
+          offer_cycle[ld_rob[p]] = tb_cycle + 1;
         end
       end
     end
