@@ -22,6 +22,7 @@ package tb_test_pkg;
   `include "tb_order_tests.svh"
   `include "tb_gap_tests.svh"
   `include "tb_replay_tests.svh"
+  `include "tb_starve_tests.svh"
   `include "tb_tests.svh"
 
 endpackage

@@ -61,8 +61,9 @@ class tb_tests extends tb_test_base;
     tb_model_tests     model    = new(this);
     tb_replay_tests    replay   = new(this);
     tb_pick_tests      pick     = new(this);
+    tb_starve_tests    starve   = new(this);
     tb_review_tests    areas[$] = '{review, disamb, csb, trace, squash, head, split, lq_split, order,
-                                    gap, s2, model, replay, pick};
+                                    gap, s2, model, replay, pick, starve};
     foreach (areas[a]) begin
       if (areas[a].handles(name)) begin
         areas[a].run_named(name);

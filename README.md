@@ -745,3 +745,21 @@ Each entry below is one known issue, with its reason.
     combinational modules (the LQ and SQ picks, the DTLB port,
     `hw_onehot_mux` and `hw_find_first`) carry a clock and reset for their
     assertions only.
+20. The LQ does not yet keep the rule of the *Headway-LSU Interface
+    Specification*, Section 3.2, that a load issue port is low in at most
+    three consecutive cycles. The protocol checker asserts the rule
+    (`a_issue_open`) in every top-level and litmus test. Of the existing tests
+    run with it, `smoke`, `random_mix` and `replay_pick_random` fail on both
+    builds, with ports closed for 7 to 41 cycles, and `target1_hit_mix`
+    passes. `issue_starve_hits` and `issue_starve_misses` dispatch doubleword
+    loads of one line four a cycle and invalidate the line every third or
+    fifth cycle, and the address of the oldest load is ready 12 cycles after
+    the others. Each test requires the oldest load to be offered within four
+    cycles of its ready cycle and taken within four cycles of the offer, and
+    the program to retire within 100 cycles a load. In `issue_starve_hits` (24
+    loads, every other L1D request a hit) a port stays closed for up to 8
+    cycles, although the loads retire. In `issue_starve_misses` (60 loads,
+    every request a miss) the ports stay closed for 295 to 2,723 cycles at a
+    time, and in two of the four seeds a load that has not written back stays
+    at the ROB head until the hang check fires. Both tests fail on both builds
+    and are listed in `dv/tests/known_issues.txt`.
