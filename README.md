@@ -781,16 +781,3 @@ Each entry below is one known issue, with its reason.
     combinational modules (the LQ and SQ picks, the DTLB port,
     `hw_onehot_mux` and `hw_find_first`) carry a clock and reset for their
     assertions only.
-20. `split_store_refault_both` fails on both builds (test seed 401). A store
-    that crosses a page and faults on its first page at the ROB head reports
-    a tval with the right doubleword but a wrong byte offset, for example
-    0x622004ffb for a store to 0x622004ffe. When the ROB head is a store,
-    the ordering unit takes the byte offset of the head operation from the
-    LQ head entry whenever that entry's op field reads as LR, even if the
-    entry is free, and the op field of a free entry is neither reset nor
-    cleared. Random initial values expose it, and an LR that left the entry
-    earlier can do the same. The same offset sets the byte masks of the
-    split store's half requests, whose effect was not examined. Taking the
-    LQ offset only when `lq_at_head` is also true made the test pass with
-    four initial value seeds, but that change to `hw_lsu_order.sv` has not
-    been made.
