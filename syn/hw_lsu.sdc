@@ -21,6 +21,8 @@ set issue_in_max      [expr {0.30 * $clk_period}]
 set l1d_rsp_in_max    [expr {0.50 * $clk_period}]
 set dtlb_rsp_in_max   [expr {0.60 * $clk_period}]
 set dtlb_req_out_max  [expr {0.80 * $clk_period}]
+set retire_cnt_in_max [expr {0.80 * $clk_period}]
+set replay_out_max    [expr {0.30 * $clk_period}]
 
 # Minimum delays model the neighbour as a flop beside the port with no wire.
 # An input changes no earlier than that flop's fastest clock-to-output time
@@ -57,6 +59,8 @@ set issue_inputs  [get_ports {ld_issue_valid_i* ld_issue_i* st_issue_valid_i* st
 set l1d_rsp_ports [get_ports {l1d_ld_rsp_valid_i* l1d_ld_rsp_i*}]
 set dtlb_rsp_port [get_ports {dtlb_rsp_i*}]
 set dtlb_req_port [get_ports {dtlb_req_valid_o* dtlb_req_o*}]
+set retire_ports  [get_ports {ld_retire_cnt_i* st_retire_cnt_i*}]
+set replay_ports  [get_ports {replay_valid_o replay_rob_id_o*}]
 
 # -----------------------------------------------------------------------------
 # Inputs
@@ -74,6 +78,11 @@ set_input_delay {*}$io_clock -max $l1d_rsp_in_max   $l1d_rsp_ports
 # for the translation check and the address write of L1 and S1.
 set_input_delay {*}$io_clock -max $dtlb_rsp_in_max  $dtlb_rsp_port
 
+# The ROB forms the retire counts from the replay request of the same cycle.
+# They arrive at 2,000 ps, the ROB's share of that loop in the Headway-LSU
+# Interface Specification, Section 3.6, which leaves 500 ps for retirement.
+set_input_delay {*}$io_clock -max $retire_cnt_in_max $retire_ports
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # -----------------------------------------------------------------------------
@@ -87,6 +96,10 @@ set_output_delay {*}$io_clock -min $out_min           [all_outputs]
 # The request must leave its flop within 500 ps so that the DTLB has 1,000 ps
 # before the response budget above.
 set_output_delay {*}$io_clock -max $dtlb_req_out_max $dtlb_req_port
+
+# The replay request is the LSU's first share of the same loop. It must leave
+# by 1,750 ps so that the ROB can return the retire counts by 2,000 ps.
+set_output_delay {*}$io_clock -max $replay_out_max   $replay_ports
 
 set_load 4.0 [all_outputs]
 
