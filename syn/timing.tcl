@@ -182,6 +182,10 @@ puts "\n=== WC L1D load response to replay request"
 report_path_list [worst_paths WC max 1 -from [get_ports {l1d_ld_rsp_valid_i* l1d_ld_rsp_i*}] \
   -to [get_ports {replay_valid_o replay_rob_id_o*}]]
 
+# The retire counts come from the ROB's compare with that request
+puts "\n=== WC retire counts to flops"
+report_path_list [worst_paths WC max 10 -from [get_ports {ld_retire_cnt_i* st_retire_cnt_i*}]]
+
 # -----------------------------------------------------------------------------
 # Output drivers
 # -----------------------------------------------------------------------------
