@@ -286,7 +286,13 @@ the SQ entry in the cycle it arrives, on either data port.
 ------------------------
 
 Retirement frees up to four LQ entries from the LQ head and marks up to two
-SQ entries committed a cycle. The two oldest committed SQ entries are offered
+SQ entries committed a cycle. The retire counts arrive at 2,000 ps
+(*Headway-LSU Interface Specification*, Section 3.6), so each reaches its
+flops through a few gates only. The LQ decodes its count into the entry valid
+flops and adds it to the head pointer, and the SQ adds its count to the
+commit pointer and rotates its one-hot commit select by it. The RVTSO
+invalidation squash takes the LQ count from a flop (Section 9.2). No other
+logic reads a retire count in its own cycle. The two oldest committed SQ entries are offered
 to the CSB each cycle in order, and an accepted entry leaves the SQ. The
 second is accepted only with the first. A committed SC or AMO leaves alone
 and without a CSB insert, because the L1D has already performed it. A
@@ -722,8 +728,8 @@ S2 takes no ROB port, so that the ROB ports stay off the 64-entry pick. The
 inputs of S2 that elsewhere carry the flush kill of their own cycle are shown
 to it without that kill, as listed in the table below, and a candidate that
 a flush kills is dropped in S3 (Section 7.2). The one exception is the
-invalidation squash of the RVTSO build, which takes the retire count and the
-ROB head for its four oldest entries only (Section 9.2).
+invalidation squash of the RVTSO build, which takes the ROB head compare for
+its four oldest entries only (Section 9.2).
 
 =============================== ===============================================
 Input                           Shown to S2
@@ -761,9 +767,9 @@ others, and is dropped in S3 on the condition given.
 ================ ============================ ============================
 Candidate        Source in S2                 Dropped in S3 when
 ================ ============================ ============================
-LQ               oldest matching entry not in never
-                 L3, or invalidation squash
-                 of Section 9.2
+LQ               oldest matching entry not in never, except a window
+                 L3, or invalidation squash   slot of the RVTSO build that
+                 of Section 9.2               retired in S2 (Section 9.2)
 L2 of pipe *p*   the load in L2 of the pipe   its L3 pass takes no data
                                               (``l3_take_o``) or forwards
                                               from a store no older than
@@ -796,15 +802,17 @@ starts from registered values and runs beside the L1D response path.
 An L3 pass takes no data when it parks for a replay or for the ROB head,
 including a request that the L1D refuses and a hit or miss dropped by an
 invalidation. A candidate whose ROB id is killed by the flush of the S3 cycle
-or of the S2 cycle is dropped as well. Dropping a killed S2 winner late loses
+or of the S2 cycle is dropped as well. The L3 candidate therefore reads its
+L4 outcome before the flush kill of L4 (``l4_pass_o``), because that kill
+drops the same load and would lengthen the path to the request. Dropping a killed S2 winner late loses
 no violator, because the loads that a flush kills are younger than every load
 it spares, so the S2 pick chooses a killed entry only when every matching
 entry is killed. This holds for every input of Section 7.1 that is shown
 without its kill, because each one adds only candidates that the flush of S2
 kills. It does not hold for retirement or the ROB head, which remove the
 oldest entries and not the youngest. A winner dropped for either would hide
-the next-oldest candidate, so those two are applied in S2 (Section 9.2) and
-never by a drop in S3.
+the next-oldest candidate, so the RVTSO build keeps each entry that they can
+remove as a candidate of its own until S3 (Section 9.2).
 
 The flush of the S2 cycle is compared in S3 with the flush ROB id and the ROB
 head registered in S2. Killed ROB ids are not reused before dispatch resumes,
@@ -999,14 +1007,15 @@ write is accepted.
 -------------------------------
 
 An invalidation or eviction is compared with the line of every valid LQ entry
-whose search has finished, except the entry of the load at the ROB head and
-entries that retire in that cycle. An entry killed in that cycle may set its
-flags, which its allocation clears. A matching load that has not
-written back (it waits for miss data or is still in a pipe) sets its drop
-flag, so its miss data is dropped and it is replayed. Loads in L2 and L3 are
-also checked by their pipe (Section 3.2). The head load is exempt and uses its
-outstanding miss data, because no older load can observe the order, and
-because a line that is invalidated again and again must not replay it
+whose search has finished, except the entry of the load at the ROB head. An
+entry that is killed or retires in that cycle may set its flags, which its
+allocation clears. A retiring entry has written back, so it can set only a
+mark, and the retire count is left out of the compare. A matching load that
+has not written back (it waits for miss data or is still in a pipe) sets its
+drop flag, so its miss data is dropped and it is replayed. Loads in L2 and L3
+are also checked by their pipe (Section 3.2). The head load is exempt and
+uses its outstanding miss data, because no older load can observe the order,
+and because a line that is invalidated again and again must not replay it
 forever.
 
 A matching load that has written back, including one that writes back in the
@@ -1054,16 +1063,36 @@ compare of its replay would report.
 The RVTSO build makes a matching load that has written back a squash
 candidate at once, and the oldest candidate that is not at the ROB head and
 does not retire in that cycle is reported (Section 7.2). These two
-exclusions come from ROB ports and remove the oldest entries, so a drop in
-S3 would hide the next candidate. They can apply only to the four oldest
-entries from the LQ head, because at most four LQ entries retire in a cycle
-and only the LQ head can be at the ROB head. S2 therefore takes these four
-entries apart. The 64-entry pick runs over the other entries with no ROB
-port. The four oldest entries are masked by the retire count and the ROB
-head compare and picked by a four-entry priority. The LQ candidate is the
-oldest of the four that remains, or the result of the 64-entry pick when
-none remains. The mask applies to every candidate of the four entries, which
-for a store violation removes nothing (Section 7.1).
+exclusions come from ROB ports and remove the oldest entries, so dropping a
+single winner in S3 would hide the next candidate. They can apply only to
+the four oldest entries from the LQ head, because at most four LQ entries
+retire in a cycle and only the LQ head can be at the ROB head. S2 therefore
+takes these four entries apart as window slots 0 to 3, counted from the LQ
+head, and the 64-entry pick runs over the other entries with no ROB port.
+Each slot is registered with the fields and age order of an LQ candidate,
+and it is valid when its entry is a candidate that is not at the ROB head.
+The retire count of S2 is registered beside the slots. In S3 slot *k* is
+dropped when *k* is below that count, and the LQ candidate is the oldest
+remaining slot, or the 64-entry pick when no slot remains. The retire count
+thus reaches S3 from a flop, because it arrives too late in its own cycle
+for the pick and the age compares (*Headway-LSU Interface Specification*,
+Section 3.6). The exclusions apply to every candidate of the four entries,
+which for a store violation removes nothing (Section 7.1).
+
+The request is the same as that of a pick masked in S2 by the retire count
+of S2, for the reasons below.
+
+* Retirement frees the entries at the LQ head in order, so the entries that
+  retire in S2 are exactly the slots below the count, numbered from the head
+  of S2.
+* The slots are older than every entry of the 64-entry pick and ordered among
+  themselves, so the oldest remaining slot, else the pick, is the oldest
+  candidate that neither retires nor is at the ROB head in S2.
+* Every field and age bit of a slot is taken in S2. An entry that is freed
+  and allocated again, or a head that moves, after S2 does not change it.
+* The flush of S2 and of S3 is applied in S3 to the ROB id of the chosen
+  candidate, as for every other candidate.
+* The RVWMO build has no slots, and its LQ candidate is the 64-entry pick.
 
 9.3 Barriers
 ------------
@@ -1278,6 +1307,9 @@ Item                       Target
 Clock                      400 MHz (2,500 ps) at the ASAP7 slow corner
 Issue port input delay     at most 30% of the cycle, the AGU fills the rest
                            of L0
+Retire count input delay   at most 80% of the cycle (2,000 ps), a decode,
+                           a select or a flop fills the rest
+Replay request output      leaves by 70% of the cycle (1,750 ps)
 L1D response input delay   at most 50% of the cycle, merge and format fill
                            the rest of L3
 DTLB response input delay  at most 60% of the cycle, the translation check

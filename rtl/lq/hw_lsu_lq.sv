@@ -400,6 +400,7 @@ module hw_lsu_lq
       .done_i         (done_q | done_now),
       .mark_i         (mark_q),
       .retire_i       (retire),
+      .retire_cnt_i   (retire_cnt_i),
       .rob_head_i     (rob_head),
       .dw_i           (entry_dw),
       .mask_i         (mask_q),

@@ -13,24 +13,25 @@ module hw_lsu_lq_search
     input logic rst_ni,
 
     // Entry state
-    input lq_ptr_t                                 head_i,
-    input logic       [ST_PIPES-1:0][LQ_DEPTH-1:0] store_younger_i,
-    input logic       [LD_PIPES-1:0][LQ_DEPTH-1:0] exec_younger_i,
-    input logic       [LQ_DEPTH-1:0]               late_younger_i,
-    input logic       [LQ_DEPTH-1:0]               valid_i,
-    input logic       [LQ_DEPTH-1:0]               searched_i,
-    input logic       [LQ_DEPTH-1:0]               load_i,
-    input logic       [LQ_DEPTH-1:0]               split_i,
-    input logic       [LQ_DEPTH-1:0]               done_i,
-    input logic       [LQ_DEPTH-1:0]               mark_i,
-    input logic       [LQ_DEPTH-1:0]               retire_i,
-    input logic       [LQ_DEPTH-1:0]               rob_head_i,
-    input dw_addr_t   [LQ_DEPTH-1:0]               dw_i,
-    input byte_mask_t [LQ_DEPTH-1:0]               mask_i,
-    input logic       [LQ_DEPTH-1:0]               fwd_valid_i,
-    input sq_ptr_t    [LQ_DEPTH-1:0]               fwd_sq_i,
-    input rob_id_t    [LQ_DEPTH-1:0]               rob_id_i,
-    input ssit_idx_t  [LQ_DEPTH-1:0]               ssit_idx_i,
+    input lq_ptr_t                                        head_i,
+    input logic       [       ST_PIPES-1:0][LQ_DEPTH-1:0] store_younger_i,
+    input logic       [       LD_PIPES-1:0][LQ_DEPTH-1:0] exec_younger_i,
+    input logic       [       LQ_DEPTH-1:0]               late_younger_i,
+    input logic       [       LQ_DEPTH-1:0]               valid_i,
+    input logic       [       LQ_DEPTH-1:0]               searched_i,
+    input logic       [       LQ_DEPTH-1:0]               load_i,
+    input logic       [       LQ_DEPTH-1:0]               split_i,
+    input logic       [       LQ_DEPTH-1:0]               done_i,
+    input logic       [       LQ_DEPTH-1:0]               mark_i,
+    input logic       [       LQ_DEPTH-1:0]               retire_i,
+    input logic       [LD_RETIRE_CNT_W-1:0]               retire_cnt_i,
+    input logic       [       LQ_DEPTH-1:0]               rob_head_i,
+    input dw_addr_t   [       LQ_DEPTH-1:0]               dw_i,
+    input byte_mask_t [       LQ_DEPTH-1:0]               mask_i,
+    input logic       [       LQ_DEPTH-1:0]               fwd_valid_i,
+    input sq_ptr_t    [       LQ_DEPTH-1:0]               fwd_sq_i,
+    input rob_id_t    [       LQ_DEPTH-1:0]               rob_id_i,
+    input ssit_idx_t  [       LQ_DEPTH-1:0]               ssit_idx_i,
 
     // ROB
     input rob_id_t rob_head_id_i,
@@ -196,7 +197,9 @@ module hw_lsu_lq_search
   entry_vec_t inval_line;
 
   // The squash compares take the line match alone. The entry decides between
-  // drop and mark from its own state, except at the ROB head and on retirement.
+  // drop and mark from its own state, except at the ROB head. The retire mask
+  // is left out because it arrives late, and a retiring entry has written back,
+  // so it can only set a mark, which its allocation clears.
   always_comb begin
     for (int i = 0; i < LQ_DEPTH; i++) begin
       inval_line[i] = inv_valid_i && valid_i[i] && searched_i[i]
@@ -205,7 +208,7 @@ module hw_lsu_lq_search
   end
 
   assign inval_line_o = inval_line;
-  assign inval_hit_o  = inval_line & ~rob_head_i & ~retire_i;
+  assign inval_hit_o  = inval_line & ~rob_head_i;
 
   if (Tso) begin : g_tso
     // The oldest written-back load of the line is squashed at once. The ROB
@@ -317,9 +320,6 @@ module hw_lsu_lq_search
   logic       [              0:0]                    pick_valid;
   entry_vec_t [              0:0]                    pick;
   lq_ptr_t    [              0:0]                    pick_ptr;
-  logic                                              window_valid;
-  entry_vec_t                                        window_pick;
-  lq_ptr_t                                           window_ptr;
   logic                                              lq_pick_valid;
   entry_vec_t                                        lq_pick;
   lq_ptr_t                                           lq_pick_ptr;
@@ -336,6 +336,9 @@ module hw_lsu_lq_search
   logic       [NumCandidates-1:0][     ST_PIPES-1:0] cand_hit_q;
   sq_age_t    [     ST_PIPES-1:0]                    store_age_q;
   sq_ptr_t                                           sq_head_q;
+  cand_out_t                                         lq_cand;
+  logic       [NumCandidates-1:0]                    lq_older;
+  logic       [NumCandidates-1:0]                    lq_newer;
 
   // Training uses the younger store when both pipes hit the load
   function automatic ssit_idx_t train_store(logic [ST_PIPES-1:0] hit);
@@ -353,23 +356,84 @@ module hw_lsu_lq_search
 
   // The RVTSO invalidation squash leaves out the ROB head and retiring loads.
   // They are the oldest entries, so a drop in S3 would hide the next-oldest
-  // candidate. Only the four oldest entries can be either, so these are
-  // picked apart by a short path from the ROB ports, and the 64-entry pick
-  // never sees a ROB port.
+  // candidate. Only the four oldest entries can be either, so each of them is
+  // carried to S3 as a window slot beside the 64-entry pick. S2 leaves out
+  // the ROB head, and S3 drops the slots that the retire count of S2 freed.
+  // The count is taken from a flop, which keeps the ROB's late retire count
+  // off the pick and the age compares.
   if (Tso) begin : g_window
-    entry_vec_t [LD_RETIRE_W-1:0] oldest;
-    entry_vec_t                   in_window;
-    logic       [LD_RETIRE_W-1:0] window_req;
-    logic       [LD_RETIRE_W-1:0] window_first;
+    entry_vec_t [    LD_RETIRE_W-1:0]                    oldest;
+    entry_vec_t                                          in_window;
+    logic       [    LD_RETIRE_W-1:0]                    slot_req;
+    logic       [    LD_RETIRE_W-1:0][     ST_PIPES-1:0] slot_hit;
+    cand_out_t  [    LD_RETIRE_W-1:0]                    slot_d;
+    cand_out_t  [    LD_RETIRE_W-1:0]                    slot_q;
+    logic       [    LD_RETIRE_W-1:0][NumCandidates-1:0] slot_older_d;
+    logic       [    LD_RETIRE_W-1:0][NumCandidates-1:0] slot_older_q;
+    logic       [    LD_RETIRE_W-1:0][NumCandidates-1:0] slot_newer_d;
+    logic       [    LD_RETIRE_W-1:0][NumCandidates-1:0] slot_newer_q;
+    logic       [LD_RETIRE_CNT_W-1:0]                    retire_cnt_q;
+    logic       [    LD_RETIRE_W-1:0]                    slot_live;
+    logic       [    LD_RETIRE_W-1:0]                    slot_first;
+    logic       [    LD_RETIRE_W-1:0]                    slot_dropped;
 
+    // S2 slots
     always_comb begin
       in_window = '0;
       for (int k = 0; k < LD_RETIRE_W; k++) begin
         oldest[k] = '0;
         oldest[k][lq_ptr_add(head_i, k).idx] = 1'b1;
         in_window |= oldest[k];
-        window_req[k] = ((candidate & oldest[k]) != '0)
-                     && ((oldest[k] & (rob_head_i | retire_i)) == '0);
+      end
+    end
+
+    always_comb begin
+      for (int k = 0; k < LD_RETIRE_W; k++) begin
+        for (int q = 0; q < ST_PIPES; q++) begin
+          slot_hit[k][q] = (violation[q] & oldest[k]) != '0;
+        end
+
+        slot_req[k] = ((candidate & oldest[k]) != '0) && ((oldest[k] & rob_head_i) == '0);
+
+        slot_d[k] = '0;
+        slot_d[k].valid = slot_req[k];
+        slot_d[k].violation = (any_violation & oldest[k]) != '0;
+        slot_d[k].train.store_idx = train_store(slot_hit[k]);
+        for (int i = 0; i < LQ_DEPTH; i++) begin
+          if (oldest[k][i]) begin
+            slot_d[k].rob_id |= rob_id_i[i];
+            slot_d[k].train.load_idx |= ssit_idx_i[i];
+          end
+        end
+
+        for (int d = 0; d < NumCandidates; d++) begin
+          slot_older_d[k][d] = lq_age_t'(k) < cand_age[d];
+          slot_newer_d[k][d] = cand_age[d] < lq_age_t'(k);
+        end
+      end
+    end
+
+    assign pick_req = candidate & ~in_window;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_q       <= '0;
+        slot_older_q <= '0;
+        slot_newer_q <= '0;
+        retire_cnt_q <= '0;
+      end else begin
+        slot_q       <= slot_d;
+        slot_older_q <= slot_older_d;
+        slot_newer_q <= slot_newer_d;
+        retire_cnt_q <= retire_cnt_i;
+      end
+    end
+
+    // S3 drops retired slots
+    always_comb begin
+      for (int k = 0; k < LD_RETIRE_W; k++) begin
+        slot_live[k]    = slot_q[k].valid && (LD_RETIRE_CNT_W'(k) >= retire_cnt_q);
+        slot_dropped[k] = slot_q[k].valid && !slot_live[k];
       end
     end
 
@@ -378,30 +442,48 @@ module hw_lsu_lq_search
     ) u_window_first (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .vec_i  (window_req),
-        .first_o(window_first)
+        .vec_i  (slot_live),
+        .first_o(slot_first)
     );
 
+    // Oldest live slot, else the 64-entry pick
     always_comb begin
-      window_pick = '0;
-      window_ptr  = '0;
-      for (int k = 0; k < LD_RETIRE_W; k++) begin
-        window_pick |= window_first[k] ? oldest[k] : '0;
-        window_ptr |= window_first[k] ? lq_ptr_add(head_i, k) : '0;
+      if (slot_live == '0) begin
+        lq_cand  = cand_q[0];
+        lq_older = older_q[0];
+        for (int d = 0; d < NumCandidates; d++) begin
+          lq_newer[d] = older_q[d][0];
+        end
+      end else begin
+        lq_cand  = '0;
+        lq_older = '0;
+        lq_newer = '0;
+        for (int k = 0; k < LD_RETIRE_W; k++) begin
+          if (slot_first[k]) begin
+            lq_cand |= slot_q[k];
+            lq_older |= slot_older_q[k];
+            lq_newer |= slot_newer_q[k];
+          end
+        end
       end
     end
 
-    assign window_valid = window_req != '0;
-    assign pick_req     = candidate & ~in_window;
-
-    `HW_COVER(c_window_over_pick, window_valid && pick_valid[0])
-    `HW_COVER(c_window_excluded,
-              ((candidate & in_window & (rob_head_i | retire_i)) != '0) && lq_pick_valid)
+    `HW_COVER(c_window_over_pick, (slot_req != '0) && lq_pick_valid)
+    `HW_COVER(c_window_excluded, (slot_dropped != '0) && lq_cand.valid)
+    `HW_COVER(c_window_all_retired, (slot_dropped != '0) && (slot_live == '0) && cand_q[0].valid)
   end else begin : g_no_window
-    assign window_valid = 1'b0;
-    assign window_pick  = '0;
-    assign window_ptr   = '0;
-    assign pick_req     = candidate;
+    assign pick_req = candidate;
+    assign lq_cand  = cand_q[0];
+    assign lq_older = older_q[0];
+
+    always_comb begin
+      for (int d = 0; d < NumCandidates; d++) begin
+        lq_newer[d] = older_q[d][0];
+      end
+    end
+
+    logic unused_retire_cnt;
+    assign unused_retire_cnt = ^retire_cnt_i;
   end
 
   hw_lsu_lq_pick #(
@@ -418,10 +500,9 @@ module hw_lsu_lq_search
       .ptr_o       (pick_ptr)
   );
 
-  // The four oldest entries come first
-  assign lq_pick_valid  = window_valid || pick_valid[0];
-  assign lq_pick        = window_valid ? window_pick : pick[0];
-  assign lq_pick_ptr    = window_valid ? window_ptr : pick_ptr[0];
+  assign lq_pick_valid  = pick_valid[0];
+  assign lq_pick        = pick[0];
+  assign lq_pick_ptr    = pick_ptr[0];
 
   assign second_younger = store_age[1] > store_age[0];
 
@@ -546,14 +627,30 @@ module hw_lsu_lq_search
   logic       [     Outcomes-1:0][NumCandidates-1:0] keep_by;
   logic       [     Outcomes-1:0][NumCandidates-1:0] win_by;
   lq_squash_t [     Outcomes-1:0]                    squash_by;
+  cand_out_t  [NumCandidates-1:0]                    s3_cand;
+  logic       [NumCandidates-1:0][NumCandidates-1:0] s3_older;
 
-  // The L1D response reaches an L2 candidate's flag only through the rsp term
+  // The LQ candidate is chosen among the window slots and the 64-entry pick
+  always_comb begin
+    s3_cand     = cand_q;
+    s3_cand[0]  = lq_cand;
+    s3_older    = older_q;
+    s3_older[0] = lq_older;
+    for (int d = 1; d < NumCandidates; d++) begin
+      s3_older[d][0] = lq_newer[d];
+    end
+  end
+
+  // The L1D response reaches an L2 candidate's flag only through the rsp term.
+  // An L3 candidate takes its L4 pass before the flush kill of L4, because that
+  // kill sits late on the path to the request and the flush compare below
+  // drops the same load by its ROB id.
   always_comb begin
     took_data[0] = 1'b1;
     for (int p = 0; p < LD_PIPES; p++) begin
       took_data[1+p] = !l3_take_i[p].valid || l3_take_i[p].take
                        || (l3_take_i[p].take_rsp && l3_take_i[p].rsp);
-      took_data[1+LD_PIPES+p] = l4_i[p].valid
+      took_data[1+LD_PIPES+p] = l4_pass_i[p]
                                 && (l4_i[p].done || (l4_i[p].wait_reason == WAIT_MISS));
     end
   end
@@ -610,8 +707,8 @@ module hw_lsu_lq_search
 
   always_comb begin
     for (int c = 0; c < NumCandidates; c++) begin
-      cand_valid[c]  = cand_q[c].valid;
-      cand_rob_id[c] = cand_q[c].rob_id;
+      cand_valid[c]  = s3_cand[c].valid;
+      cand_rob_id[c] = s3_cand[c].rob_id;
       ready[c]       = cand_valid[c] && violates[c] && !killed[c];
     end
   end
@@ -626,7 +723,7 @@ module hw_lsu_lq_search
       for (int c = 0; c < NumCandidates; c++) begin
         win_by[o][c] = keep_by[o][c];
         for (int d = 0; d < NumCandidates; d++) begin
-          if ((d != c) && keep_by[o][d] && !older_q[c][d]) begin
+          if ((d != c) && keep_by[o][d] && !s3_older[c][d]) begin
             win_by[o][c] = 1'b0;
           end
         end
@@ -636,9 +733,9 @@ module hw_lsu_lq_search
       squash_by[o].valid = keep_by[o] != '0;
       for (int c = 0; c < NumCandidates; c++) begin
         if (win_by[o][c]) begin
-          squash_by[o].rob_id |= cand_q[c].rob_id;
-          squash_by[o].violation |= cand_q[c].violation;
-          squash_by[o].train |= cand_q[c].train;
+          squash_by[o].rob_id |= s3_cand[c].rob_id;
+          squash_by[o].violation |= s3_cand[c].violation;
+          squash_by[o].train |= s3_cand[c].train;
         end
       end
     end
@@ -657,7 +754,9 @@ module hw_lsu_lq_search
   logic       [NumCandidates-1:0] win;
   entry_vec_t                     flush_hit;
   entry_vec_t                     eligible;
-  logic                           older_eligible;
+  entry_vec_t                     expect_pick;
+  logic                           expect_valid_q;
+  rob_id_t                        expect_rob_id_q;
   logic                           prev_flush_q;
   rob_id_t                        prev_flush_id_q;
   rob_id_t                        prev_head_id_q;
@@ -667,16 +766,37 @@ module hw_lsu_lq_search
   assign keep = keep_by[l3_took];
   assign win  = win_by[l3_took];
 
-  // Entries killed by the flush of this cycle, and the candidates that the
-  // S2 pick may choose
+  // Entries killed by the flush of this cycle, and the candidates that S2 may
+  // report, which are neither retiring nor at the ROB head in S2
   always_comb begin
-    older_eligible = 1'b0;
     for (int i = 0; i < LQ_DEPTH; i++) begin
       flush_hit[i] = flush_valid_i && rob_killed(rob_id_i[i], flush_rob_id_i, rob_head_id_i);
       eligible[i]  = candidate[i] && !rob_head_i[i] && !retire_i[i];
-      if (eligible[i] && (lq_idx_t'(lq_idx_t'(i) - head_i.idx)
-                          < lq_idx_t'(lq_pick_ptr.idx - head_i.idx))) begin
-        older_eligible = 1'b1;
+    end
+  end
+
+  // Oldest eligible entry, which S3 must take as its LQ candidate
+  always_comb begin
+    expect_pick = '0;
+    for (int a = LQ_DEPTH - 1; a >= 0; a--) begin
+      if (eligible[lq_ptr_add(head_i, a).idx]) begin
+        expect_pick = '0;
+        expect_pick[lq_ptr_add(head_i, a).idx] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_valid_q  <= 1'b0;
+      expect_rob_id_q <= '0;
+    end else begin
+      expect_valid_q  <= eligible != '0;
+      expect_rob_id_q <= '0;
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (expect_pick[i]) begin
+          expect_rob_id_q <= rob_id_i[i];
+        end
       end
     end
   end
@@ -707,16 +827,16 @@ module hw_lsu_lq_search
   `HW_ASSERT(a_squash_kind, squash_o.valid || !squash_o.violation)
   `HW_ASSERT_NEVER(a_violation_retiring, |(any_violation & (retire_i | rob_head_i)))
 
-  // The S2 pick chooses the oldest candidate that is neither retiring nor at
-  // the ROB head. When the flush of S2 kills it, every other one is killed.
-  `HW_ASSERT(a_pick_eligible, lq_pick_valid == (eligible != '0))
+  // S3 takes the oldest S2 candidate that was neither retiring nor at the ROB
+  // head. When the flush of S2 kills it, every other one is killed.
+  `HW_ASSERT(a_pick_eligible, lq_cand.valid == expect_valid_q)
+  `HW_ASSERT(a_pick_oldest, lq_cand.valid |-> (lq_cand.rob_id == expect_rob_id_q))
   `HW_ASSERT_NEVER(a_squash_rob_head, |(lq_pick & ~eligible))
-  `HW_ASSERT_NEVER(a_pick_oldest, lq_pick_valid && older_eligible)
-  `HW_ASSERT(a_killed_pick_youngest, |(lq_pick & flush_hit) |-> ((eligible & ~flush_hit) == '0))
+  `HW_ASSERT(a_killed_pick_youngest, |(expect_pick & flush_hit) |-> ((eligible & ~flush_hit) == '0))
 
   // S3 drops the LQ candidate only for a flush, and never reports a load that
   // the flush of S2 or S3 kills
-  `HW_ASSERT(a_lq_drop_killed, cand_q[0].valid && !keep[0] |-> killed[0])
+  `HW_ASSERT(a_lq_drop_killed, s3_cand[0].valid && !keep[0] |-> killed[0])
   `HW_ASSERT_NEVER(a_squash_live, squash_o.valid && squash_killed)
   `HW_ASSERT_NEVER(a_violation_parked, |(any_violation & park_i))
   `HW_ASSERT_NEVER(a_violation_in_l3, |(any_violation & in_l3))
@@ -733,12 +853,12 @@ module hw_lsu_lq_search
     `HW_ASSERT(a_l3_candidate_entry,
                cand[1+LD_PIPES+p].valid |-> (cand_q[1+p].rob_id == rob_id_i[l3_ptr_q[p].idx]))
     `HW_ASSERT(a_l4_candidate_pass,
-               cand_q[1+LD_PIPES+p].valid && l4_i[p].valid
+               cand_q[1+LD_PIPES+p].valid && l4_pass_i[p]
                |-> (l4_i[p].lq_ptr.idx == cand_idx_q[1+LD_PIPES+p]))
   end
 
   `HW_COVER(c_candidate_dropped, (keep != '0) && (cand_valid != keep))
-  `HW_COVER(c_killed_lq_candidate, cand_q[0].valid && killed[0])
+  `HW_COVER(c_killed_lq_candidate, s3_cand[0].valid && killed[0])
   `HW_COVER(c_killed_pick, |(lq_pick & flush_hit))
   `HW_COVER(c_forward_dropped, (cand_valid & took_data & ~violates) != '0)
   `HW_COVER(c_pipe_candidate_wins, (win[0] == 1'b0) && (win != '0))
