@@ -495,6 +495,15 @@ module tb_protocol_checker
                        "testbench: ROB retires rob %0d in the cycle of its replay request",
                        replay_rob_id_o));
 
+  // The ROB forms its flush for a request in a later cycle, and the LSU names
+  // no load that the flush of the cycle kills, so the two never meet
+  a_replay_not_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   replay_valid_o |-> !flush_kills(replay_rob_id_o))
+  else tb_check_failed("a_replay_not_flushed", $sformatf(
+                       "replay request names rob %0d, which the flush of the same cycle kills",
+                       replay_rob_id_o));
+
   a_no_busy_head_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    flush_valid_i && head_busy_o |-> flush_rob_id_i != rob_head_id_i)
