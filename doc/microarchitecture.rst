@@ -286,17 +286,19 @@ the SQ entry in the cycle it arrives, on either data port.
 ------------------------
 
 Retirement frees up to four LQ entries from the LQ head and marks up to two
-SQ entries committed a cycle. The retire counts arrive at 2,000 ps
-(*Headway-LSU Interface Specification*, Section 3.6), so each reaches its
-flops through a few gates only. The LQ decodes its count into the entry valid
-flops and adds it to the head pointer, and the SQ adds its count to the
-commit pointer and rotates its one-hot commit select by it. The RVTSO
-invalidation squash takes the LQ count from a flop (Section 9.2). No other
-logic reads a retire count in its own cycle. The two oldest committed SQ entries are offered
+SQ entries committed a cycle. The two oldest committed SQ entries are offered
 to the CSB each cycle in order, and an accepted entry leaves the SQ. The
 second is accepted only with the first. A committed SC or AMO leaves alone
 and without a CSB insert, because the L1D has already performed it. A
 committed split store leaves alone with one insert per half (Section 9.6).
+
+The retire counts arrive at 2,000 ps (*Headway-LSU Interface Specification*,
+Section 3.6), so each reaches its flops through a few gates only. The LQ
+decodes its count into the entry valid flops and adds it to the head pointer.
+The SQ marks the entries at its one-hot commit select, adds its count to the
+commit pointer and rotates the select. The RVTSO invalidation squash takes
+the LQ count from a flop (Section 9.2). No other logic reads a retire count
+in its own cycle.
 
 A store merges into a CSB entry of its line or takes a free entry, by the
 rules of the *Headway-LSU Interface Specification*, Section 8.2. The CSB
@@ -802,17 +804,17 @@ starts from registered values and runs beside the L1D response path.
 An L3 pass takes no data when it parks for a replay or for the ROB head,
 including a request that the L1D refuses and a hit or miss dropped by an
 invalidation. A candidate whose ROB id is killed by the flush of the S3 cycle
-or of the S2 cycle is dropped as well. The L3 candidate therefore reads its
-L4 outcome before the flush kill of L4 (``l4_pass_o``), because that kill
-drops the same load and would lengthen the path to the request. Dropping a killed S2 winner late loses
-no violator, because the loads that a flush kills are younger than every load
-it spares, so the S2 pick chooses a killed entry only when every matching
-entry is killed. This holds for every input of Section 7.1 that is shown
-without its kill, because each one adds only candidates that the flush of S2
-kills. It does not hold for retirement or the ROB head, which remove the
-oldest entries and not the youngest. A winner dropped for either would hide
-the next-oldest candidate, so the RVTSO build keeps each entry that they can
-remove as a candidate of its own until S3 (Section 9.2).
+or of the S2 cycle is dropped as well. The L3 candidate therefore reads its L4
+outcome before the flush kill of L4 (``l4_pass_o``), because that kill drops
+the same load and would lengthen the path to the request. Dropping a killed S2
+winner late loses no violator, because the loads that a flush kills are
+younger than every load it spares, so the S2 pick chooses a killed entry only
+when every matching entry is killed. This holds for every input of Section 7.1
+that is shown without its kill, because each one adds only candidates that the
+flush of S2 kills. It does not hold for retirement or the ROB head, which
+remove the oldest entries and not the youngest. A winner dropped for either
+would hide the next-oldest candidate, so the RVTSO build keeps each entry that
+they can remove as a candidate of its own until S3 (Section 9.2).
 
 The flush of the S2 cycle is compared in S3 with the flush ROB id and the ROB
 head registered in S2. Killed ROB ids are not reused before dispatch resumes,
@@ -1308,7 +1310,7 @@ Clock                      400 MHz (2,500 ps) at the ASAP7 slow corner
 Issue port input delay     at most 30% of the cycle, the AGU fills the rest
                            of L0
 Retire count input delay   at most 80% of the cycle (2,000 ps), a decode,
-                           a select or a flop fills the rest
+                           an add or a flop fills the rest
 Replay request output      leaves by 70% of the cycle (1,750 ps)
 L1D response input delay   at most 50% of the cycle, merge and format fill
                            the rest of L3

@@ -581,13 +581,17 @@ Each entry below is one known issue, with its reason.
    on the routed reset tree are therefore not shown. S3 of the violation
    search now prepares its request for each outcome of the two L3 loads, so
    that the L1D response only selects among them (*Headway-LSU
-   Microarchitecture Specification*, Section 7.2). Synthesis of the RVWMO
-   build at the layout sizes gives +336.7 ps from the L1D response to the
-   replay request with this RTL, before placement
-   (`make -C syn synth RUN=s3check BUILD=RVWMO` with `LSU_SIZES` set to the
-   layout sizes, where the timing report lists it apart). No layout run has
-   been made with it. A further run would use fewer router threads on a
-   machine that runs nothing else.
+   Microarchitecture Specification*, Section 7.2). The request must now
+   leave by 1,750 ps, because the ROB forms the retire counts from it in the
+   same cycle (*Headway-LSU Interface Specification*, Section 3.6).
+   Synthesis at the layout sizes gives +96.0 ps (RVWMO) and +43.4 ps (RVTSO)
+   from the L1D response to the replay request against that budget, and
+   +158.1 ps and +159.6 ps from the retire counts, before placement
+   (`make -C syn synth BUILD=...` with `LSU_SIZES` set to the layout sizes,
+   where the timing report lists both apart). No layout run has been made
+   with it. Under this budget the replay outputs of the best run above
+   would have had 250 ps less slack. A further run would use fewer router
+   threads on a machine that runs nothing else.
 4. The design has about 495,000 to 530,000 cells at full size and 135,000 at
    the layout sizes, past the 40,000 cells at which the flow is run at
    reduced sizes, and the SSIT's 2,048 valid bits alone take about 20,000
