@@ -29,7 +29,19 @@ Head advance, retirement and a flush in one cycle, an entry freed in S2 and
 allocated again in S3, a split load half in S3, miss data or a late result
 killed in its cycle, an invalidation squash with a store violation in one
 cycle, and two store pipes that match different loads were worked through the
-rules only and found no fault.
+rules only and found no fault. The review of the cap of three closed cycles
+on each issue port, of the retire counts kept off the violation search and
+of the head operation address taken from the LQ only at the ROB head found
+no fault, so it adds no row. The cases worked through were a split half
+refused in two cycles in a row and then taken, a flush of the head operation
+while its half is held and in the cycle in which the select takes it, the
+oldest ready load sent to pipe 1 while pipe 0 is closed, the picks of the
+select in any six cycles of full demand, and store replays after DTLB misses
+beside a split store half, together with an RVTSO window slot that retires
+in S2 or becomes the ROB head in S3, an entry retired in S2 and allocated
+again across the LQ pointer wrap, a mark set in the retirement cycle, an L3
+candidate killed in L4, and a split store, fault or atomic at the ROB head
+behind a younger load or LR at the LQ head.
 
 The findings, their fixes and the tests that cover them are listed in the
 table below. Section numbers in the fix column without a document title are
