@@ -919,8 +919,8 @@ which it receives a replay, so issue and replay never collide. Every pass
 through a pipe ends in an L4 outcome unless a flush kills the load.
 
 The select counts for each pipe the consecutive cycles in which its issue
-ready has been low (``low_run_q``, one after reset, because ready is low in
-the first cycle). A pipe whose count is three is closed and takes no replay.
+ready has been low (``hw_issue_cap``, shared with the SQ, whose count is one
+after reset because ready is low in the first cycle). A pipe whose count is three is closed and takes no replay.
 Both pipes are filled only while both are open and their counts are not both
 two, because otherwise both would be closed in the next cycle. One pipe is
 therefore open in every cycle, and the oldest ready entry is picked in every
@@ -936,8 +936,7 @@ Pipe 0 open, both may not be filled         oldest pick  none
 =========================================== ============ ============
 
 A split half that arrives in a cycle in which both pipes may not be filled
-waits. The SQ fills its store pipes after a DTLB miss by
-the same rules.
+waits. The SQ fills its store pipes after a DTLB miss by the same rules.
 
 8.4 Miss data
 -------------

@@ -447,7 +447,7 @@ module hw_lsu_fv_lq
       // cycles, and a split half waits at most two cycles for pipe 0
       for (int p = 0; p < LD_PIPES; p++) begin
         assert (ready_low[p] <= run_cnt_t'(3));
-        assert (ready_low[p] == run_cnt_t'(u_dut.u_select.low_run_q[p]));
+        assert (ready_low[p] == run_cnt_t'(u_dut.u_select.u_cap.low_run_q[p]));
       end
       assert (half_low <= run_cnt_t'(2));
       assert (ready_low[0] != run_cnt_t'(3) || ready_low[1] != run_cnt_t'(3));

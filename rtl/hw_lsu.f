@@ -16,6 +16,7 @@ rtl/pipe/hw_lsu_flush_kill.sv
 rtl/pipe/hw_lsu_ld_pipe.sv
 rtl/pipe/hw_lsu_st_pipe.sv
 rtl/lib/hw_find_first.sv
+rtl/lib/hw_issue_cap.sv
 rtl/lib/hw_onehot_mux.sv
 rtl/ram/hw_ram_1rw.sv
 rtl/sq/hw_lsu_fwd.sv

@@ -21,10 +21,6 @@ module hw_lsu_lq_select
 );
 
   typedef logic [LQ_DEPTH-1:0] entry_vec_t;
-  typedef logic [1:0] low_run_t;
-
-  // Longest run of low issue ready cycles
-  localparam low_run_t LowRunMax = 2'd3;
 
   logic       [LD_PIPES-1:0] pick_valid;
   entry_vec_t [LD_PIPES-1:0] pick;
@@ -32,10 +28,8 @@ module hw_lsu_lq_select
   lq_replay_t [LD_PIPES-1:0] replay_d;
   lq_replay_t [LD_PIPES-1:0] replay_q;
   logic       [LD_PIPES-1:0] issue_ready_q;
-  low_run_t   [LD_PIPES-1:0] low_run_d;
-  low_run_t   [LD_PIPES-1:0] low_run_q;
+  logic       [LD_PIPES-1:0] pipe_fill;
   logic       [LD_PIPES-1:0] pipe_open;
-  logic       [LD_PIPES-1:0] pipe_last;
   logic                      fill_both;
   logic                      half_take;
 
@@ -58,17 +52,15 @@ module hw_lsu_lq_select
   // Issue port cap
   // ===========================================================================
 
-  // A pipe whose issue ready has been low for three cycles takes no replay.
-  // Both pipes are filled only if that leaves one of them open in the next
-  // cycle, so the oldest ready load always finds a pipe.
-  always_comb begin
-    for (int p = 0; p < LD_PIPES; p++) begin
-      pipe_open[p] = low_run_q[p] != LowRunMax;
-      pipe_last[p] = low_run_q[p] == LowRunMax - low_run_t'(1);
-    end
-  end
-
-  assign fill_both = &pipe_open && !(&pipe_last);
+  hw_issue_cap #(
+      .Pipes(LD_PIPES)
+  ) u_cap (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .fill_i    (pipe_fill),
+      .open_o    (pipe_open),
+      .fill_all_o(fill_both)
+  );
 
   // The half waits for a cycle in which the oldest pick can still go to pipe 1
   assign half_take    = half_req_i.valid && fill_both;
@@ -100,20 +92,17 @@ module hw_lsu_lq_select
 
   always_comb begin
     for (int p = 0; p < LD_PIPES; p++) begin
-      low_run_d[p] = replay_d[p].valid ? low_run_q[p] + low_run_t'(1) : '0;
+      pipe_fill[p] = replay_d[p].valid;
     end
   end
 
-  // Issue ready falls in the same cycle as the replay it makes room for. The
-  // run starts at one because ready is low in the first cycle after reset.
+  // Issue ready falls in the same cycle as the replay it makes room for
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_q      <= '0;
       issue_ready_q <= '0;
-      low_run_q     <= {LD_PIPES{low_run_t'(1)}};
     end else begin
-      replay_q  <= replay_d;
-      low_run_q <= low_run_d;
+      replay_q <= replay_d;
       for (int p = 0; p < LD_PIPES; p++) begin
         issue_ready_q[p] <= !replay_d[p].valid;
       end
@@ -132,12 +121,11 @@ module hw_lsu_lq_select
   `HW_ASSERT_NEVER(
       a_replay_same,
       replay_o[0].valid && replay_o[1].valid && (replay_o[0].lq_ptr == replay_o[1].lq_ptr))
+  `HW_ASSERT_NEVER(a_fill_closed, |(pipe_fill & ~pipe_open))
   `HW_ASSERT_NEVER(a_replay_order, replay_d[1].valid && !replay_d[0].valid && pipe_open[0])
-  `HW_ASSERT_NEVER(a_pipes_closed, !(|pipe_open))
-  `HW_ASSERT(a_oldest_offered,
-             pick_valid[0] |->
-                 replay_d[0].valid && !replay_d[0].half && (replay_d[0].lq_ptr == pick_ptr[0])
-                 || replay_d[1].valid && (replay_d[1].lq_ptr == pick_ptr[0]))
+  `HW_ASSERT(
+      a_oldest_offered,
+      pick_valid[0] |-> replay_d[0].valid && !replay_d[0].half && (replay_d[0].lq_ptr == pick_ptr[0]) || replay_d[1].valid && (replay_d[1].lq_ptr == pick_ptr[0]))
   `HW_ASSERT(a_half_wait, !half_ready_o [* 2] |=> half_ready_o)
 
   // Issue port cap
@@ -148,10 +136,11 @@ module hw_lsu_lq_select
   // A ready load that is passed over loses its cycle to an older one
   for (genvar i = 0; i < LQ_DEPTH; i++) begin : g_assert_pick
     `HW_ASSERT(a_older_picked,
-               ready_i[i] && !pick_o[i] |->
-                   pick_valid[0]
-                   && (lq_age(lq_entry_ptr(pick_ptr[0].idx, head_i), head_i) <
-                       lq_age(lq_entry_ptr(lq_idx_t'(i), head_i), head_i)))
+               ready_i[i] && !pick_o[i] |-> pick_valid[0] && (lq_age(
+                   lq_entry_ptr(pick_ptr[0].idx, head_i), head_i
+               ) < lq_age(
+                   lq_entry_ptr(lq_idx_t'(i), head_i), head_i
+               )))
   end
 
 endmodule

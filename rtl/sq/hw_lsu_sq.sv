@@ -417,18 +417,10 @@ module hw_lsu_sq
   // Replay after a DTLB miss
   // ===========================================================================
 
-  // A flush in the pick cycle is applied after the pick, to keep the ROB id compare off
-  // the priority chain. Killed entries are the youngest, so only the later picks can die.
-  typedef logic [1:0] low_run_t;
-
-  localparam low_run_t LowRunMax = 2'd3;
-
   st_replay_t [ST_PIPES-1:0] pick_replay;
   st_replay_t [ST_PIPES-1:0] replay_d;
-  low_run_t   [ST_PIPES-1:0] low_run_d;
-  low_run_t   [ST_PIPES-1:0] low_run_q;
+  logic       [ST_PIPES-1:0] pipe_fill;
   logic       [ST_PIPES-1:0] pipe_open;
-  logic       [ST_PIPES-1:0] pipe_last;
   logic                      fill_both;
   logic                      half_take;
 
@@ -443,22 +435,24 @@ module hw_lsu_sq
       .onehot_o(replay_pick)
   );
 
-  // Issue port cap, as in the LQ replay select
-  always_comb begin
-    for (int p = 0; p < ST_PIPES; p++) begin
-      pipe_open[p] = low_run_q[p] != LowRunMax;
-      pipe_last[p] = low_run_q[p] == LowRunMax - low_run_t'(1);
-    end
-  end
+  hw_issue_cap #(
+      .Pipes(ST_PIPES)
+  ) u_cap (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .fill_i    (pipe_fill),
+      .open_o    (pipe_open),
+      .fill_all_o(fill_both)
+  );
 
-  assign fill_both = &pipe_open && !(&pipe_last);
   assign half_take = half_req_i.valid && fill_both;
   assign half_ready_o = fill_both;
 
   assign replay_grant = (fill_both && !half_req_i.valid) ? (replay_pick[0] | replay_pick[1])
                                                          : replay_pick[0];
 
-  // Oldest pick to pipe 1 when a half takes pipe 0 or pipe 0 is closed
+  // A flush in the pick cycle is applied after the pick, to keep the ROB id compare off
+  // the priority chain. Killed entries are the youngest, so only the later picks can die.
   always_comb begin
     for (int p = 0; p < ST_PIPES; p++) begin
       pick_replay[p]        = '0;
@@ -466,6 +460,7 @@ module hw_lsu_sq
       pick_replay[p].sq_ptr = replay_ptr[p];
     end
 
+    // Oldest pick to pipe 1 when a half takes pipe 0 or pipe 0 is closed
     replay_d = '0;
     if (half_take || !pipe_open[0]) begin
       replay_d[0] = half_take ? half_req_i : '0;
@@ -478,20 +473,17 @@ module hw_lsu_sq
     end
 
     for (int p = 0; p < ST_PIPES; p++) begin
-      low_run_d[p] = replay_d[p].valid ? low_run_q[p] + low_run_t'(1) : '0;
+      pipe_fill[p] = replay_d[p].valid;
     end
   end
 
-  // The pipe takes the replay in the cycle that its issue port is not ready. The run
-  // starts at one because ready is low in the first cycle after reset.
+  // The pipe takes the replay in the cycle that its issue port is not ready
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_o      <= '0;
       issue_ready_o <= '0;
-      low_run_q     <= {ST_PIPES{low_run_t'(1)}};
     end else begin
-      replay_o  <= replay_d;
-      low_run_q <= low_run_d;
+      replay_o <= replay_d;
       for (int p = 0; p < ST_PIPES; p++) begin
         issue_ready_o[p] <= !replay_d[p].valid;
       end
@@ -579,7 +571,7 @@ module hw_lsu_sq
     `HW_ASSERT_KNOWN(a_cmpl_known, cmpl_valid_o[p])
   end
 
-  `HW_ASSERT_NEVER(a_pipes_closed, !(|pipe_open))
+  `HW_ASSERT_NEVER(a_fill_closed, |(pipe_fill & ~pipe_open))
   `HW_ASSERT(a_half_wait, !half_ready_o [* 2] |=> half_ready_o)
   `HW_ASSERT_NEVER(a_s1_same_entry,
                    s1_i[0].valid && s1_i[1].valid && (s1_i[0].sq_ptr.idx == s1_i[1].sq_ptr.idx))

@@ -62,7 +62,9 @@ layout, is listed under Known issues.
   clearing and three modes (store-set, conservative, speculative).
 - Replay of waiting loads from the LQ with level-based wakes and wake-event
   bits carried through the pipe, and a response-owed bit per LQ index. A load
-  held by an older barrier is stopped in L0 and sends no L1D request.
+  held by an older barrier is stopped in L0 and sends no L1D request. Replays
+  close each load and store issue port for at most three cycles in a row, so
+  the scheduler always gets a port for its oldest operation.
 - A CSB of 16 lines that takes two stores a cycle, holds a new entry back
   while stores still merge into it, and sends one 64-byte masked write a cycle
   without a bubble. The RVWMO build merges into the unsent entry of a line and
@@ -766,13 +768,8 @@ Each entry below is one known issue, with its reason.
 17. A mutant is counted as killed only by its test's FAIL line or by the
     failure message of the project's assertion macros. An assertion that
     prints another message, or a `$fatal`, is reported as not run, which
-    fails `make mutants` rather than passing it. Row M41 is waived in
-    `dv/mutants/waivers.txt`, because its fault lies on the second line of
-    the cover point `c_window_excluded` and changes no design logic.
-    `scripts/mutants.sh prove` finds `hw_lsu_lq_search` equivalent with and
-    without the fault on both builds under eqy. A draw leaves out every line
-    of an assertion or cover macro, but M41 was drawn before that rule and
-    stays in the table because its line exists and builds.
+    fails `make mutants` rather than passing it. A draw leaves out every
+    line of an assertion or cover macro, and no row is waived.
 18. The behavioural model of the SSIT RAM drives unknown data in every cycle
     that does not follow a read, but Verilator turns it into one random value
     for the whole run, so a use of stale read data that happens to equal that
