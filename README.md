@@ -166,13 +166,13 @@ make target named in each row. The target tests are also pass criteria of
 | Target 3: loads with a false wait | at most 2% | 0.000% | 0.000% | `make test` (`target3_store_sets`) |
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
-| Tests (top level, unit and litmus) | all pass | 251 pass, 1 known failure | 251 pass, 1 known failure | `make test` (Known issues, item 20) |
-| RTL line points hit, both builds | at least 90% | 454 of 454 (100.0%) | 452 of 452 (100.0%) | `make coverage` |
-| RTL branch points hit, both builds | at least 90% | 520 of 523 (99.4%) | 516 of 520 (99.2%) | `make coverage` |
+| Tests (top level, unit and litmus) | all pass | 258 pass | 258 pass | `make test` |
+| RTL line points hit, both builds | at least 90% | 467 of 467 (100.0%) | 472 of 472 (100.0%) | `make coverage` |
+| RTL branch points hit, both builds | at least 90% | 538 of 540 (99.6%) | 541 of 543 (99.6%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 326 of 327 hit, 1 excluded | 327 of 328 hit | `make coverage` (Known issues, item 13) |
 | Formal proofs at small sizes | the five properties | 13 proofs, 3 cover checks and the elaboration check pass, property 5 per unit (Known issues, item 12) | | `make formal` |
-| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 35 killed, 1 waived (M41), none survived or not run | | `make mutants` |
-| `.ci/run` on the 8-core machine | half an hour | 23 min 2 s (formal 396 s, test 889 s, mutants 984 s) | | `.ci/run` |
+| Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 35 killed, 1 waived (M47), none survived or not run | | `make mutants` |
+| `.ci/run` on the 8-core machine | half an hour | 32 min 30 s beside a layout run (formal 354 s, test 1,411 s, mutants 1,392 s) | | `.ci/run` |
 | Murphi message model, with the CSB hold-back and drain | no error | 182,369 states, 12 s | 83,758 states, 6 s | `make model` |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 59 s | `make model` |
 
@@ -302,11 +302,17 @@ counts cells per unit. The timing is before placement, with ideal clocks and
 no wires. Later commits changed the RTL without a synthesis at full size:
 the S3 replay request prepared for each outcome of the two L3 loads, a
 FENCE that waits for the L1D to come online, the typed link field of the LQ
-entry, pointer adders with a count one bit wider, and the move of the picks
+entry, pointer adders with a count one bit wider, the move of the picks
 to a shared find-first module and of the CSB hold-back to a module of its
-own. The layout runs below took the RTL of commit a4e502f at reduced sizes.
-`make gls` was run on that netlist and on a netlist of the release 1.0 RTL
-at the same sizes.
+own, the cap on closed issue port cycles, the RVTSO window slots that keep
+the retire counts off the violation search, and the address of a head
+operation taken from the LQ only at the ROB head. The figures in this table
+were also timed with the SDC of that commit, in which the retire counts
+arrived at 500 ps and the replay request could leave at 2,000 ps, not with
+the budgets of the *Headway-LSU Interface Specification*, Section 3.6. The
+first two layout runs below took the RTL of commit a4e502f at reduced sizes
+and the third that of commit f1db6e4. `make gls` was run on the netlist of
+the second run and on a netlist of the release 1.0 RTL at the same sizes.
 
 | Figure | RVWMO | RVTSO |
 |---|---|---|
@@ -538,44 +544,64 @@ the clock is ideal and the reference changes nothing, so the synthesis
 figures above hold as they were. The L1D load response inputs and the
 replay request outputs are placed on one edge (`syn/hw_lsu_io.tcl`).
 
-Two layout runs were made, both of the RVWMO build at the sizes above. The
+Three layout runs were made, all of the RVWMO build at the sizes above. The
 first, at 40% core utilization and with port delays from the clock port,
 was stopped in clock tree synthesis after the failures above. The second,
-at 50% utilization with the fixes above, reached global routing, and the
-detailed router was then killed by the kernel at a peak of 23.8 GB in its
-first iteration, with seven threads and a `.ci/run` sharing the machine.
-No run has reached detailed routing, so `make pnr` has not passed and its
-report has not run on a routed design. The figures of the second run,
-taken from the flow's logs and metrics of `make pnr`, are given in the
-table below.
+at 50% utilization with the fixes above, on commit a4e502f, reached global
+routing, and the detailed router was then killed by the kernel at a peak of
+23.8 GB in its first iteration, with seven threads and a `.ci/run` sharing
+the machine. The third ran `make pnr` on commit f1db6e4, with the prepared
+S3 request, the issue port cap, the RVTSO window slots, the head operation
+address fix and the port budgets of Section 3.6 of the *Headway-LSU
+Interface Specification*, at 50% utilization and with four router threads.
+The only later RTL change, the move of the issue port cap into the shared
+module `hw_issue_cap`, was shown equal to it by a Yosys equivalence check
+of `hw_lsu_lq_select` and `hw_lsu_sq` at the proof sizes. DETAILED_ROUTE_TEXT
+The figures of the second and third runs are given in the table below. The
+third run's placement and global route figures were printed by the report
+script in place mode on the global route database
+(`make -C syn RUN=pnr REPORT_MODE=place report PLACE_ODB=5_1_grt.odb`),
+which times it with placement parasitics and the propagated clock, and the
+others were taken from the flow's logs and metrics.
 
-| Figure | RVWMO, layout sizes | Measured by |
+| Figure | Second run, a4e502f | Third run, f1db6e4 |
 |---|---|---|
-| Cells after synthesis, flops, macros | 135,356, 13,305, 4 x fakeram7_2048x39 | `make pnr` (synthesis report) |
-| Instances after global routing | 137,319 | `make pnr` |
-| Die and core area, utilization | 62,509 um2 and 60,422 um2, 50.6% | `make pnr` |
-| Worst setup slack, WC, after placement, CTS and global routing | -174.1 ps, -81.6 ps, -90.6 ps, at `replay_rob_id_o` from `l1d_ld_rsp_valid_i` | `make pnr` (`make -C syn place-report` for placement) |
-| Worst hold slack, after CTS and global routing | +0.5 ps, +17.0 ps | `make pnr` |
-| Reset recovery and removal slack, after placement | positive at 5,200 checks | `make -C syn place-report` |
-| Clock skew after global routing, setup and hold | 111.9 ps and 116.7 ps | `make pnr` |
-| Global route wire length | 1,211,334 um | `make pnr` |
-| Detailed routing, router violations, routed slack | not reached | `make pnr` |
-| Worst WC setup and BC hold slack, full size, placed | -1,165.7 ps and +31.2 ps (RVWMO, table below) | `make place` |
+| Cells after synthesis, flops, macros | 135,356, 13,305, 4 x fakeram7_2048x39 | 133,442, 13,082, 4 x fakeram7_2048x39 |
+| Instances after global routing | 137,319 | 138,122 |
+| Die and core area, utilization | 62,509 um2 and 60,422 um2, 50.6% | 62,767 um2 and 60,687 um2, 50.6% |
+| Replay request output budget | leaves by 2,000 ps | leaves by 1,750 ps |
+| Worst setup slack, WC, after placement, CTS and global routing | -174.1 ps, -81.6 ps, -90.6 ps | -250.6 ps, -212.5 ps, -198.5 ps (-206.0 ps in the report) |
+| Path of the worst setup slack | `l1d_ld_rsp_valid_i` to `replay_rob_id_o` | `l1d_ld_rsp_i` to `replay_rob_id_o` |
+| Worst setup slack from the retire counts, WC, global routing | not timed (arrival at 500 ps) | +70.8 ps (LQ head), +78.0 ps (SQ entry) |
+| Worst hold slack, after CTS and global routing | +0.5 ps, +17.0 ps | +0.5 ps, +18.5 ps (BC +25.2 ps, WC +55.6 ps in the report) |
+| Reset recovery and removal slack | positive at 5,200 checks, after placement | +1,135.1 ps and +90.6 ps at worst over 5,209 checks, global routing |
+| Pins over the slew limit, WC and BC, global routing | not counted | 105 (worst 756.9 ps in load pipe 1) and 90 |
+| Pins over the capacitance limit | not counted | none at either corner |
+| Global route wire length | 1,211,334 um | 1,247,014 um |
+| Detailed routing, router violations, routed slack | not reached | DETAILED_ROUTE_ROW |
 
-Each flow step's time and peak memory in the second run are given in the
-table below. Synthesis was taken from the first run, whose netlist is the
-same.
+The worst setup path of the third run starts at the L1D load response of the
+cycle, which arrives at 1,250 ps, and ends at the replay request, which must
+leave by 1,750 ps. The retire count paths behind it meet their share. The
+time and peak memory of each flow step of the third run are given in the
+table below.
 
 | Step | Time | Peak memory |
 |---|---|---|
-| Yosys synthesis (`1_2_yosys`) | 5 min 39 s | 0.5 GB |
-| Floorplan (`2_1` to `2_4`) | 4 min 54 s | 1.0 GB |
-| Global placement (`3_1` and `3_3`) | 15 min 42 s | 2.2 GB |
-| Repair of the design (`3_4`) | 5 min 55 s | 1.4 GB |
-| Detailed placement (`3_5`) | 6 min 52 s | 1.7 GB |
-| Clock tree synthesis and repair (`4_1`) | 7 min 42 s | 2.1 GB |
-| Global routing and repair (`5_1`) | 19 min 10 s | 3.8 GB |
-| Detailed routing (`5_2`), killed | 13 min 44 s | 23.8 GB |
+| Yosys synthesis (`1_2_yosys`) | 8 min 36 s | 0.5 GB |
+| Floorplan (`2_1` to `2_4`) | 4 min 41 s | 1.0 GB |
+| Global placement (`3_1` and `3_3`) | 15 min 2 s | 2.2 GB |
+| Repair of the design (`3_4`) | 4 min 52 s | 1.5 GB |
+| Detailed placement (`3_5`) | 6 min 33 s | 1.6 GB |
+| Clock tree synthesis and repair (`4_1`) | 8 min 19 s | 2.1 GB |
+| Global routing and repair (`5_1`) | 18 min 3 s | 3.9 GB |
+| Detailed routing (`5_2`) | STEP_5_2 |
+
+`make gls` was last run on the netlist of the second run, whose figures are
+given in the table below. It was not run on the netlist of the third run.
+
+| Figure | Second run's netlist | Measured by |
+|---|---|---|
 | Control outputs known after reset, from unknown flops | 19 of 19, in each of 32 cycles | `make gls` |
 | `smoke` on the netlist | pass, 600 operations in 1,782 cycles as on the RTL | `make gls` |
 
@@ -601,27 +627,28 @@ Each entry below is one known issue, with its reason.
    invalidation compare and the 64-entry S2 pick apart across a flop
    boundary, which changes the cycle in which an invalidation squash is
    found and needs the interface rules of Section 4.6 reviewed first. The
-   RVTSO build has not been placed.
-3. `make pnr` does not pass after two layout runs at the reduced sizes
-   (Place and route). The best run reached global routing with a WC setup
-   slack of -90.6 ps (-81.6 ps after clock tree synthesis) on the replay
-   request outputs, whose path starts at the L1D load response of the same
-   cycle, and its detailed router ran out of memory at 23.8 GB. Routing,
-   router violations, routed slack at both corners and recovery and removal
-   on the routed reset tree are therefore not shown. S3 of the violation
-   search now prepares its request for each outcome of the two L3 loads, so
-   that the L1D response only selects among them (*Headway-LSU
-   Microarchitecture Specification*, Section 7.2). The request must now
-   leave by 1,750 ps, because the ROB forms the retire counts from it in the
-   same cycle (*Headway-LSU Interface Specification*, Section 3.6).
-   Synthesis at the layout sizes gives +96.0 ps (RVWMO) and +43.4 ps (RVTSO)
-   from the L1D response to the replay request against that budget, and
-   +158.1 ps and +159.6 ps from the retire counts, before placement
-   (`make -C syn synth BUILD=...` with `LSU_SIZES` set to the layout sizes,
-   where the timing report lists both apart). No layout run has been made
-   with it. Under this budget the replay outputs of the best run above
-   would have had 250 ps less slack. `make pnr` now gives the detailed
-   router four threads instead of seven.
+   RVTSO build has not been placed. No full-size synthesis or placement has
+   been run with the port budgets of the *Headway-LSU Interface
+   Specification*, Section 3.6, or with the RTL changes since commit
+   2945c34, so the full-size figures of the replay request and the retire
+   count paths under those budgets are not known.
+3. `make pnr` does not pass after three layout runs at the reduced sizes
+   (Place and route). The third run, on commit f1db6e4 with the port budgets
+   of the *Headway-LSU Interface Specification*, Section 3.6, fails WC setup
+   by 198.5 ps after global routing (-206.0 ps in the report's placement
+   estimate) from the L1D load response, which arrives at 1,250 ps, to
+   `replay_rob_id_o`, which must leave by 1,750 ps. Synthesis at the layout
+   sizes had given +96.0 ps (RVWMO) and +43.4 ps (RVTSO) on that path, with
+   ideal clocks and no wires (`make -C syn synth BUILD=...` with
+   `LSU_SIZES` set to the layout sizes). The budget is 250 ps tighter than
+   the one of the second run, which failed the same path by 90.6 ps, because
+   the ROB forms the retire counts from the request in the same cycle. The
+   retire count paths meet their share (+70.8 ps). After global routing 105
+   pins exceed the slew limit at WC and 90 at BC, so the layout report would
+   fail on them too. DETAILED_ROUTE_KNOWN No further cure of the replay path
+   was made: it needs the request to be decided from less of the L1D
+   response (for example the hit flags alone) or a larger share of the
+   cycle for the LSU in Section 3.6.
 4. The design has about 495,000 to 530,000 cells at full size and 135,000 at
    the layout sizes, past the 40,000 cells at which the flow is run at
    reduced sizes, and the SSIT's 2,048 valid bits alone take about 20,000
@@ -712,15 +739,15 @@ Each entry below is one known issue, with its reason.
     atomic response in the cycle its request is accepted, the ordering
     unit's writeback state held by the late port, a write of the reserved
     mode value 3 and, in RVTSO, a flush that kills all 48 SQ entries.
-14. `.ci/run` took 23 minutes 2 seconds on the 8-core machine, on a clean
-    clone with an empty HOME and nothing else large running, and the targets
-    used 169 minutes of processor time, against 15 minutes 47 seconds and
-    111 minutes at the release, before the tests with retirement in the
-    completion cycle, the replay pick tests and two mutant rows. A run of
-    the release's targets beside the routing of a layout took 32 minutes
-    34 seconds, past the half-hour aim, so a busy machine can still miss it.
-    The mutants are the longest target (984 s for 36 rows), and the test
-    models, built with coverage, take about 1.7 times as long to run as
+14. `.ci/run` took 32 minutes 30 seconds on the 8-core machine, on a clean
+    clone with an empty HOME, beside the placement, clock tree and global
+    routing of `make pnr` at a raised priority, and the targets used 146
+    minutes of processor time. The last run with nothing else large on the
+    machine took 23 minutes 2 seconds, before the tests of the issue port
+    cap and of the head operation address and before every run started from
+    random initial values. A busy machine can therefore miss the half-hour
+    aim. The mutants are the longest target (1,392 s for 36 rows), and the
+    test models, built with coverage, take about 1.7 times as long to run as
     models without it.
 15. The Murphi message model releases held-back CSB entries at any time, so
     the hold-back counters, the 80-cycle bound, the write registers, the L1D
