@@ -16,7 +16,8 @@ CSB hold entries back and, in the RVWMO build, drain out of order found the
 cases numbered from CSB-1 on. The review of the change that takes the ROB
 ports off the S2 pick of the violation search, and in the RVTSO build picks
 the four oldest LQ entries apart, found the cases numbered from S2-1 on. The
-review of the RTL before release found the cases numbered from RR-1 on. The
+review of the RTL before release found the cases numbered from RR-1 on, and a
+later reading of the released RTL the cases numbered from RL-1 on. The
 review of the change that forms the S3 replay request for each outcome of the
 two L3 load passes, and lets their took-data flags only select, found the
 cases numbered from S3-1 on. A killed load reported as the violator, a killed
@@ -669,3 +670,47 @@ those of the *Headway-LSU Microarchitecture Specification*.
      - Both are declared and selected from ``keep_by`` and ``win_by`` in
        the ``ifndef SYNTHESIS`` block of the assertions.
      - None, style only
+   * - RL-1
+     - A store that crosses a doubleword at the ROB head, with a younger LR
+       at the LQ head (SD to 0x...105, LR.W, LBU of 0x...10C in one group).
+       The ordering unit took the byte offset and line of the head
+       operation from the LQ head whenever it held an LR, so the halves
+       were searched with masks 0xF0 and 0x0F instead of 0xE0 and 0x1F, the
+       LBU kept the old byte in RVWMO, an LR at byte 0 gave an empty mask
+       (``a_store_probe``), and a fault of the first half reported a wrong
+       ``tval``. A free LQ head entry whose op field read as LR did the
+       same.
+     - High
+     - The offset, line, virtual doubleword, zero-extend flag and atomic
+       address come from the LQ head only when it is at the ROB head and is
+       a load or LR. Section 9.4.
+     - ``dv test order_split_store_lr``, ``dv test split_store_refault_both``
+   * - RL-2
+     - Younger loads that an invalidation every third or fifth cycle keeps
+       returning to the ready state fill both load pipes in nearly every
+       cycle. The replay select lowered the issue ready of every pipe it
+       filled without limit, so the oldest load, still in the scheduler,
+       never issued and the ROB head stopped.
+     - High
+     - Each load and store issue port is low in at most three consecutive
+       cycles, both load pipes are never closed together, and a split half
+       is held until pipe 0 may take it. *Headway-LSU Interface
+       Specification*, Sections 3.2, 3.3 and 9.5.1, and Section 8.3.
+     - ``dv test issue_starve_hits``, ``dv test issue_starve_misses``,
+       ``a_issue_open`` in every top-level test, ``make formal`` (lq_bound,
+       lq_pipe)
+   * - RL-3
+     - The ROB forms its retire counts from the replay request of the same
+       cycle, which is decided from the L1D response of that cycle, but the
+       SDC gave the retire counts an arrival of 500 ps and the request a
+       leave time of 2,000 ps. The loop through the LQ retire decode, head
+       pointer, invalidation mask and RVTSO window was timed as if the
+       counts came early.
+     - Medium
+     - The cycle is shared in the *Headway-LSU Interface Specification*,
+       Section 3.6 (request by 1,750 ps, counts at 2,000 ps), and the SDC
+       times both. The RVTSO window slots take the retire count from a flop
+       in S3, and the invalidation hit no longer reads the retire mask.
+       Sections 3.4 and 9.2.
+     - ``make pnr`` (retire count paths +70.8 ps after global routing, the
+       replay request fails, README Known issues, item 3)
