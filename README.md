@@ -410,7 +410,8 @@ with the configuration and SDC of synthesis, and then
 writes `layout_report.log` beside the flow's reports (or into
 `REPORT_DIR`). Detailed routing runs with four threads (`ROUTE_JOBS`, or
 `JOBS` when that is lower) because the router's memory grows with its
-threads, and every other step runs with `JOBS`.
+threads, and every other step runs with `JOBS`. Four threads did not keep
+the router of the third run below (Known issues, item 3).
 
 The report script (`syn/pnr_report.tcl`) reads the flow's results, reports
 and logs in OpenROAD and prints the cells, flops, macros, die and core area,
@@ -556,7 +557,11 @@ address fix and the port budgets of Section 3.6 of the *Headway-LSU
 Interface Specification*, at 50% utilization and with four router threads.
 The only later RTL change, the move of the issue port cap into the shared
 module `hw_issue_cap`, was shown equal to it by a Yosys equivalence check
-of `hw_lsu_lq_select` and `hw_lsu_sq` at the proof sizes. DETAILED_ROUTE_TEXT
+of `hw_lsu_lq_select` and `hw_lsu_sq` at the proof sizes. The third
+run's detailed router was killed by the kernel at a peak of 23.3 GB after
+22 min 53 s, 10% into its first iteration, while a `.ci/run` shared the
+machine. No run has reached the end of detailed routing, so `make pnr` has
+not passed and its report has not run on a routed design.
 The figures of the second and third runs are given in the table below. The
 third run's placement and global route figures were printed by the report
 script in place mode on the global route database
@@ -578,7 +583,7 @@ others were taken from the flow's logs and metrics.
 | Pins over the slew limit, WC and BC, global routing | not counted | 105 (worst 756.9 ps in load pipe 1) and 90 |
 | Pins over the capacitance limit | not counted | none at either corner |
 | Global route wire length | 1,211,334 um | 1,247,014 um |
-| Detailed routing, router violations, routed slack | not reached | DETAILED_ROUTE_ROW |
+| Detailed routing, router violations, routed slack | not reached | not reached, router killed at 23.3 GB 10% into its first iteration |
 
 The worst setup path of the third run starts at the L1D load response of the
 cycle, which arrives at 1,250 ps, and ends at the replay request, which must
@@ -595,7 +600,7 @@ table below.
 | Detailed placement (`3_5`) | 6 min 33 s | 1.6 GB |
 | Clock tree synthesis and repair (`4_1`) | 8 min 19 s | 2.1 GB |
 | Global routing and repair (`5_1`) | 18 min 3 s | 3.9 GB |
-| Detailed routing (`5_2`) | STEP_5_2 |
+| Detailed routing (`5_2`), killed | 22 min 53 s | 23.3 GB |
 
 `make gls` was last run on the netlist of the second run, whose figures are
 given in the table below. It was not run on the netlist of the third run.
@@ -643,12 +648,17 @@ Each entry below is one known issue, with its reason.
    `LSU_SIZES` set to the layout sizes). The budget is 250 ps tighter than
    the one of the second run, which failed the same path by 90.6 ps, because
    the ROB forms the retire counts from the request in the same cycle. The
-   retire count paths meet their share (+70.8 ps). After global routing 105
-   pins exceed the slew limit at WC and 90 at BC, so the layout report would
-   fail on them too. DETAILED_ROUTE_KNOWN No further cure of the replay path
-   was made: it needs the request to be decided from less of the L1D
-   response (for example the hit flags alone) or a larger share of the
-   cycle for the LSU in Section 3.6.
+   retire count paths meet their share (+70.8 ps). On the global route
+   database the report counts 105 pins over the slew limit at WC and 90 at
+   BC, so the layout report would fail on them too. The detailed router,
+   with four threads, was killed at a peak of 23.3 GB 10% into its first
+   iteration, so the thread limit does not keep it within the 23 GB of the
+   build machine at 138,000 instances. Routing, router violations, routed
+   slack and the layout report on a routed design are therefore not shown.
+   No further cure of the replay path was made. It needs the request to be
+   decided from less of the L1D response (for example the hit flags alone)
+   or a larger share of the cycle for the LSU in Section 3.6, and the layout
+   needs sizes or a split into units that the router can hold in memory.
 4. The design has about 495,000 to 530,000 cells at full size and 135,000 at
    the layout sizes, past the 40,000 cells at which the flow is run at
    reduced sizes, and the SSIT's 2,048 valid bits alone take about 20,000
