@@ -341,9 +341,9 @@ The cells of each unit are given in the table below.
 | Store pipes (two) | 5,223 | 5,360 |
 | Dispatch | 734 | 734 |
 
-The LQ, CSB and SQ hold 83% to 84% of the cells. The flops are close to the
-plan's 33,000, but the logic per flop is not. The LQ repeats per entry the store
-violation compare for two store pipes and two L2 loads, the RVWMO
+The LQ, CSB and SQ hold 83% to 84% of the cells, most of it logic around
+their entry flops rather than the flops themselves. The LQ repeats per entry
+the store violation compare for two store pipes and two L2 loads, the RVWMO
 marked-load compares (two in each entry, one for each half of a split
 load's late result), the invalidation compare, the age tests and the wake
 test, which is why it is 28,000 cells larger in RVWMO. The CSB writes each of
