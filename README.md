@@ -311,8 +311,9 @@ were also timed with the SDC of that commit, in which the retire counts
 arrived at 500 ps and the replay request could leave at 2,000 ps, not with
 the budgets of the *Headway-LSU Interface Specification*, Section 3.6. The
 first two layout runs below took the RTL of commit a4e502f at reduced sizes
-and the third that of commit f1db6e4. `make gls` was run on the netlist of
-the second run and on a netlist of the release 1.0 RTL at the same sizes.
+and the third that of commit f1db6e4. `make gls` was run on the netlists of
+the second and third runs and on a netlist of the release 1.0 RTL at the
+same sizes.
 
 | Figure | RVWMO | RVTSO |
 |---|---|---|
@@ -602,13 +603,15 @@ table below.
 | Global routing and repair (`5_1`) | 18 min 3 s | 3.9 GB |
 | Detailed routing (`5_2`), killed | 22 min 53 s | 23.3 GB |
 
-`make gls` was last run on the netlist of the second run, whose figures are
-given in the table below. It was not run on the netlist of the third run.
+`make gls` was run on the synthesized netlist of the third run (RTL of
+commit f1db6e4), with the testbench and RTL model of commit a2e3fbd, and
+gave the figures in the table below. The netlist of the second run gave the
+same figures with 1,782 cycles.
 
-| Figure | Second run's netlist | Measured by |
+| Figure | Third run's netlist | Measured by |
 |---|---|---|
 | Control outputs known after reset, from unknown flops | 19 of 19, in each of 32 cycles | `make gls` |
-| `smoke` on the netlist | pass, 600 operations in 1,782 cycles as on the RTL | `make gls` |
+| `smoke` on the netlist | pass, 600 operations in 1,860 cycles as on the RTL | `make gls` |
 
 ## Known issues
 
