@@ -572,7 +572,7 @@ others were taken from the flow's logs and metrics.
 
 | Figure | Second run, a4e502f | Third run, f1db6e4 |
 |---|---|---|
-| Cells after synthesis, flops, macros | 135,356, 13,305, 4 x fakeram7_2048x39 | 133,442, 13,082, 4 x fakeram7_2048x39 |
+| Cells after synthesis, flops, macros | 135,356, 13,305, 4 x fakeram7_2048x39 | 136,069 (133,442 and 13,082 flops on the global route database), 4 x fakeram7_2048x39 |
 | Instances after global routing | 137,319 | 138,122 |
 | Die and core area, utilization | 62,509 um2 and 60,422 um2, 50.6% | 62,767 um2 and 60,687 um2, 50.6% |
 | Replay request output budget | leaves by 2,000 ps | leaves by 1,750 ps |
