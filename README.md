@@ -559,9 +559,10 @@ Interface Specification*, at 50% utilization and with four router threads.
 The only later RTL change, the move of the issue port cap into the shared
 module `hw_issue_cap`, was shown equal to it by a Yosys equivalence check
 of `hw_lsu_lq_select` and `hw_lsu_sq` at the proof sizes. The third
-run's detailed router was killed by the kernel at a peak of 23.3 GB after
-22 min 53 s, 10% into its first iteration, while a `.ci/run` shared the
-machine. No run has reached the end of detailed routing, so `make pnr` has
+run shared the machine with one `.ci/run` from global placement to global
+routing and with another during detailed routing. Its detailed router was
+killed by the kernel at a peak of 23.3 GB after 22 min 53 s, 10% into its
+first iteration. No run has reached the end of detailed routing, so `make pnr` has
 not passed and its report has not run on a routed design.
 The figures of the second and third runs are given in the table below. The
 third run's placement and global route figures were printed by the report
