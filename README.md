@@ -810,7 +810,7 @@ Each entry below is one known issue, with its reason.
     failure message of the project's assertion macros. An assertion that
     prints another message, or a `$fatal`, is reported as not run, which
     fails `make mutants` rather than passing it. A draw leaves out every
-    line of an assertion or cover macro, and no row is waived.
+    line of an assertion or cover macro. M47 is the one waived row.
 18. The behavioural model of the SSIT RAM drives unknown data in every cycle
     that does not follow a read, but Verilator turns it into one random value
     for the whole run, so a use of stale read data that happens to equal that
