@@ -8,8 +8,8 @@ FILELIST  := rtl/hw_lsu.f
 export TMPDIR ?= /tmp
 
 
-.PHONY: all lint test build build-models build-plain coverage coverage-report elab formal mutants model \
-        synth pnr place gls clean
+.PHONY: all lint test build build-models build-plain coverage coverage-report elab formal mutants equiv \
+        model synth pnr place gls clean
 
 all: lint test elab
 
@@ -83,6 +83,16 @@ formal:
 # through the environment, so that their generated files match that model's.
 mutants: build-plain
 	COVERAGE_FLAGS= scripts/mutants.sh run $(BUILD_DIR)/mutants $(PLAIN_DIR)
+
+# -----------------------------------------------------------------------------
+# Equivalence of MODULES with their text at revision REF, outside CI
+# -----------------------------------------------------------------------------
+
+equiv:
+	@test -n "$(REF)" -a -n "$(MODULES)" || { echo "usage: make equiv REF=rev MODULES='...'"; exit 2; }
+	@rm -rf $(BUILD_DIR)/equiv && mkdir -p $(BUILD_DIR)/equiv/gold
+	@git archive $(REF) rtl | tar -x -C $(BUILD_DIR)/equiv/gold
+	@scripts/equiv.sh $(BUILD_DIR)/equiv $(BUILD_DIR)/equiv/gold/rtl rtl $(MODULES)
 
 # -----------------------------------------------------------------------------
 # Synthesis and pre-placement timing of both builds, outside CI

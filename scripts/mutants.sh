@@ -13,7 +13,7 @@
 #                                  rows named by ID
 #        mutants.sh prove BUILD_DIR ID
 #                                  prove with eqy that row ID changes no logic of its
-#                                  module on either build
+#                                  module on either build and at either size
 set -euo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -226,7 +226,7 @@ run() {
 # Equivalence of the module that holds a row's line, with and without its
 # fault, on both builds as synthesis reads them
 prove() {
-  local out=$1 id=$2 unit file line old new test copy at module build
+  local out=$1 id=$2 unit file line old new test copy at module
   IFS=$'\t' read -r _ unit file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [ -z "${file:-}" ]; then
     echo "$id: not in the table"
@@ -243,33 +243,8 @@ prove() {
     return 1
   fi
   module=$(basename "$file" .sv)
-
-  # The file list names paths from the repository root
-  sed "s|rtl/|$PWD/rtl/|" rtl/hw_lsu.f > "$copy/gold.f"
-  sed "s|rtl/|$copy/rtl/|" rtl/hw_lsu.f > "$copy/gate.f"
-
-  for build in RVWMO RVTSO; do
-    cat > "$copy/$build.eqy" <<EOF
-[gold]
-read_slang -D SYNTHESIS -f $copy/gold.f --top $module -G MemModel=hw_lsu_pkg::MM_$build
-prep -top $module
-
-[gate]
-read_slang -D SYNTHESIS -f $copy/gate.f --top $module -G MemModel=hw_lsu_pkg::MM_$build
-prep -top $module
-
-[strategy sby]
-use sby
-depth 2
-engine smtbmc bitwuzla
-EOF
-    if eqy -f -j "${MUTANT_JOBS:-4}" -d "$copy/$build" "$copy/$build.eqy" > "$copy/$build.log" 2>&1; then
-      echo "$id: equivalent on $build ($file:$at, $module)"
-    else
-      echo "$id: NOT PROVEN on $build ($file:$at, $module), see $copy/$build.log"
-      return 1
-    fi
-  done
+  echo "$id: $file:$at, $module"
+  EQUIV_JOBS=${MUTANT_JOBS:-4} scripts/equiv.sh "$copy/equiv" rtl "$copy/rtl" "$module"
 }
 
 case ${1:-} in
