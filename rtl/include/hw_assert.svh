@@ -22,10 +22,10 @@
   name: assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sig)) \
     else $error("assertion %s failed", `"name`");
 
-// A valid that is not taken stays up with stable payload
-`define HW_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni) \
+// A valid that is not taken stays up with stable payload, unless dropped in its cycle
+`define HW_ASSERT_HANDSHAKE(name, valid, ready, payload, drop = 1'b0, clk = clk_i, rst_n = rst_ni) \
   name: assert property (@(posedge clk) disable iff (!rst_n) \
-    (valid && !ready) |=> (valid && $stable(payload))) \
+    (valid && !ready && !(drop)) |=> (valid && $stable(payload))) \
     else $error("assertion %s failed", `"name`");
 
 // At most one bit set
@@ -41,7 +41,7 @@
 `define HW_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define HW_ASSERT_NEVER(name, cond, clk = clk_i, rst_n = rst_ni)
 `define HW_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
-`define HW_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
+`define HW_ASSERT_HANDSHAKE(name, valid, ready, payload, drop = 1'b0, clk = clk_i, rst_n = rst_ni)
 `define HW_ASSERT_ONEHOT0(name, vec, clk = clk_i, rst_n = rst_ni)
 `define HW_COVER(name, cond, clk = clk_i, rst_n = rst_ni)
 

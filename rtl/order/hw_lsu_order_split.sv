@@ -319,10 +319,10 @@ module hw_lsu_order_split
   `HW_ASSERT_NEVER(a_start_busy, start_i && (state_q != SPLIT_IDLE))
   `HW_ASSERT(a_half_req_pulse, ld_half_req_o.valid && ld_half_ready_i |=> !ld_half_req_o.valid)
   `HW_ASSERT(a_st_half_req_pulse, st_half_req_o.valid && st_half_ready_i |=> !st_half_req_o.valid)
-  `HW_ASSERT_HANDSHAKE(a_half_req_held, ld_half_req_o.valid && !kill_i, ld_half_ready_i,
-                       ld_half_req_o)
-  `HW_ASSERT_HANDSHAKE(a_st_half_req_held, st_half_req_o.valid && !kill_i, st_half_ready_i,
-                       st_half_req_o)
+  `HW_ASSERT_HANDSHAKE(a_half_req_held, ld_half_req_o.valid, ld_half_ready_i, ld_half_req_o,
+                       kill_i)
+  `HW_ASSERT_HANDSHAKE(a_st_half_req_held, st_half_req_o.valid, st_half_ready_i, st_half_req_o,
+                       kill_i)
   `HW_ASSERT_NEVER(a_store_probe, st_half_req_o.valid && (st_half_req_o.mask == '0))
   `HW_ASSERT_NEVER(a_probe_miss,
                    ld_half_i.valid && (ld_half_i.status == HALF_MISS) && (part_q == PART_PROBE))
