@@ -25,6 +25,10 @@ class tb_cfg;
   int unsigned oldest_first_pct   = 50;
   int unsigned issue_idle_pct     = 10;
 
+  // Offers that the next flush kills stay on the ports in the flush cycle,
+  // and new ones may be shown then, instead of being withdrawn
+  bit          issue_in_flush     = 0;
+
   // ---------------------------------------------------------------------------
   // ROB
   // ---------------------------------------------------------------------------

@@ -270,6 +270,7 @@ class tb_env;
 
     if (d.flush_valid != drive_cur.flush_valid && rst_n) held_flushes++;
     if (!rst_n) begin
+      regs.observe_reset();
       if (!in_reset) enter_reset();
       in_reset = 1'b1;
       l1d.observe(s, drive_cur, 1'b0);

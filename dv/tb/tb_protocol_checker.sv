@@ -439,8 +439,9 @@ module tb_protocol_checker
                    l1d_fill_valid_i && $stable(l1d_fill_i))
   else tb_error("testbench: miss data dropped or changed before it was taken");
 
-  // Inputs from the core models may be withdrawn only when the ROB asks for a
-  // flush, even one held back by head_busy_o
+  // Inputs from the core models may be withdrawn only in a cycle in which the
+  // ROB asks for a flush, even one held back by head_busy_o, or in the cycle
+  // after it
   a_disp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    |disp_valid_i && !disp_ready_o && !flush_request_i |=>
@@ -452,7 +453,7 @@ module tb_protocol_checker
 
     a_issue_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     ld_issue_valid_i[p] && !ld_issue_ready_o[p] |=>
+                     ld_issue_valid_i[p] && !ld_issue_ready_o[p] && !flush_request_i |=>
                      flush_request_i || (ld_issue_valid_i[p] && $stable(ld_issue_i[p])))
     else tb_error($sformatf("testbench: load issue %0d changed before it was taken", p));
 
@@ -497,7 +498,7 @@ module tb_protocol_checker
 
     a_issue_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     st_issue_valid_i[p] && !st_issue_ready_o[p] |=>
+                     st_issue_valid_i[p] && !st_issue_ready_o[p] && !flush_request_i |=>
                      flush_request_i || (st_issue_valid_i[p] && $stable(st_issue_i[p])))
     else tb_error($sformatf("testbench: store issue %0d changed before it was taken", p));
 
@@ -560,7 +561,7 @@ module tb_protocol_checker
 
   a_reg_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reg_rsp_valid_o == $past(reg_req_valid_i))
+                   reg_rsp_valid_o == ($past(reg_req_valid_i) && $past(rst_ni)))
   else tb_error("register response not exactly one cycle after its request");
 
   // verilog_format: on

@@ -4,15 +4,20 @@
 
 class tb_regs;
 
-  reg_req_t    todo      [$];
+  reg_req_t    todo                 [$];
   logic        req_valid;
   reg_req_t    req;
   logic        rsp_owed;
   reg_req_t    rsp_req;
-  xdata_t      results   [$];
+  xdata_t      results              [$];
   int unsigned responses;
 
+  // A test sets present_in_reset to show queued requests while rst_ni is low
+  bit          present_in_reset;
+  longint      reset_request_cycles [$];
+
   function new();
+    present_in_reset = 1'b0;
     reset();
   endfunction
 
@@ -21,12 +26,16 @@ class tb_regs;
     rsp_owed  = 1'b0;
   endfunction
 
-  function void push(logic [REG_ADDR_W-1:0] addr, bit write, xdata_t wdata);
+  static function reg_req_t request(logic [REG_ADDR_W-1:0] addr, bit write, xdata_t wdata);
     reg_req_t r;
     r.addr  = addr;
     r.write = write;
     r.wdata = wdata;
-    todo.push_back(r);
+    return r;
+  endfunction
+
+  function void push(logic [REG_ADDR_W-1:0] addr, bit write, xdata_t wdata);
+    todo.push_back(request(addr, write, wdata));
   endfunction
 
   function void observe(tb_sample_t s);
@@ -47,8 +56,14 @@ class tb_regs;
     rsp_req  = req;
   endfunction
 
+  // A request seen at an edge with rst_ni low is not taken and owed nothing
+  function void observe_reset();
+    if (req_valid) reset_request_cycles.push_back(tb_cycle);
+    rsp_owed = 1'b0;
+  endfunction
+
   function void decide(bit presentable);
-    req_valid = presentable && todo.size() > 0;
+    req_valid = (presentable || present_in_reset) && todo.size() > 0;
     if (req_valid) req = todo.pop_front();
   endfunction
 

@@ -38,6 +38,13 @@ class tb_scheduler;
   int unsigned    consumer_replays;
   int unsigned    wakeups;
 
+  // Offers shown in a flush cycle that the flush kills
+  int unsigned    killed_closed_cycles;
+  int unsigned    killed_open_cycles;
+  int unsigned    killed_load_offers;
+  int unsigned    killed_store_offers;
+  int unsigned    killed_data_offers;
+
   function new(tb_cfg cfg, tb_random rng);
     this.cfg = cfg;
     this.rng = rng;
@@ -143,7 +150,34 @@ class tb_scheduler;
     end
   endfunction
 
+  function void count_killed_offers(tb_sample_t s, tb_drive_t d);
+    bit closed;
+    bit open;
+    closed = 1'b0;
+    open   = 1'b0;
+    for (int p = 0; p < LD_PIPES; p++) begin
+      if (d.ld_issue_valid[p] && tb_killed(ld_rob[p], d.flush_rob_id, d.rob_head_id)) begin
+        killed_load_offers++;
+        if (s.ld_issue_ready[p]) open = 1'b1;
+        else closed = 1'b1;
+      end
+    end
+    for (int p = 0; p < ST_PIPES; p++) begin
+      if (d.st_issue_valid[p] && tb_killed(st_rob[p], d.flush_rob_id, d.rob_head_id)) begin
+        killed_store_offers++;
+        if (s.st_issue_ready[p]) open = 1'b1;
+        else closed = 1'b1;
+      end
+      if (d.st_data_valid[p] && tb_killed(data_rob[p], d.flush_rob_id, d.rob_head_id)) begin
+        killed_data_offers++;
+      end
+    end
+    if (closed) killed_closed_cycles++;
+    if (open) killed_open_cycles++;
+  endfunction
+
   function void observe(tb_sample_t s, tb_drive_t d);
+    if (d.flush_valid) count_killed_offers(s, d);
     for (int p = 0; p < LD_PIPES; p++) begin
       if (d.ld_issue_valid[p] && s.ld_issue_ready[p]) begin
         int idx;
@@ -232,11 +266,13 @@ class tb_scheduler;
   endfunction
 
   function void decide(bit flush_next, rob_id_t flush_id, rob_id_t head);
+    bit withdraw;
+    withdraw = flush_next && !cfg.issue_in_flush;
     for (int p = 0; p < LD_PIPES; p++) begin
-      if (ld_valid[p] && flush_next && tb_killed(ld_rob[p], flush_id, head)) ld_valid[p] = 1'b0;
+      if (ld_valid[p] && withdraw && tb_killed(ld_rob[p], flush_id, head)) ld_valid[p] = 1'b0;
       if (!ld_valid[p] && !rng.chance(cfg.issue_idle_pct)) begin
         int idx;
-        idx = pick(0, flush_next, flush_id, head);
+        idx = pick(0, withdraw, flush_id, head);
         if (idx >= 0) begin
           ld_valid[p]            = 1'b1;
           ld_rob[p]              = items[idx].rob_id;
@@ -248,10 +284,10 @@ class tb_scheduler;
       end
     end
     for (int p = 0; p < ST_PIPES; p++) begin
-      if (st_valid[p] && flush_next && tb_killed(st_rob[p], flush_id, head)) st_valid[p] = 1'b0;
+      if (st_valid[p] && withdraw && tb_killed(st_rob[p], flush_id, head)) st_valid[p] = 1'b0;
       if (!st_valid[p] && !rng.chance(cfg.issue_idle_pct)) begin
         int idx;
-        idx = pick(1, flush_next, flush_id, head);
+        idx = pick(1, withdraw, flush_id, head);
         if (idx >= 0) begin
           st_valid[p]          = 1'b1;
           st_rob[p]            = items[idx].rob_id;
@@ -265,7 +301,7 @@ class tb_scheduler;
       data_valid[p] = 1'b0;
       if (!rng.chance(cfg.issue_idle_pct)) begin
         int idx;
-        idx = pick(2, flush_next, flush_id, head);
+        idx = pick(2, withdraw, flush_id, head);
         if (idx >= 0) begin
           data_valid[p]          = 1'b1;
           data_rob[p]            = items[idx].rob_id;

@@ -26,12 +26,14 @@ class tb_tests extends tb_test_base;
       "atomics":              atomics();
       "inv_ordering":         inv_ordering();
       "registers":            registers();
+      "reg_request_in_reset": reg_request_in_reset();
       "predictor_modes":      predictor_modes();
       "dr2_wake_window":      dr2_wake_window();
       "dr3_stale_fill":       dr3_stale_fill();
       "dr6_committed_flush":  dr6_committed_flush();
       "dr7_head_flush":       dr7_head_flush();
       "dr9_dispatch_flush":   dr9_dispatch_flush();
+      "issue_in_flush":       issue_in_flush();
       "dr11_store_miss":      dr11_store_miss();
       "dr13_line_writes":     dr13_line_writes();
       "crossing":             crossing();
@@ -636,6 +638,90 @@ class tb_tests extends tb_test_base;
     end
   endtask
 
+  // Requests in the last reset cycles are not taken and get no response,
+  // and those after the release are answered as usual
+  task automatic reg_request_in_reset();
+    reg_req_t mode_write;
+    reg_req_t count_write;
+    reg_req_t ctrl_read;
+    reg_req_t stores_write;
+    xdata_t   answers[$];
+    mode_write   = tb_regs::request(REG_CTRL, 1'b1, {32'd1000, 30'd0, 2'd1});
+    count_write  = tb_regs::request(REG_CNT_LOADS, 1'b1, 64'h1234);
+    ctrl_read    = tb_regs::request(REG_CTRL, 1'b0, '0);
+    stores_write = tb_regs::request(REG_CNT_STORES, 1'b1, 64'h55);
+    build_env();
+    env.prog.map_data_pages(env.pt, 4, 0);
+    env.prog.gen_random(400, 1, 1, cfg.gap_max);
+    env.disp.stop_at = 0;
+    start();
+
+    // Last reset cycle only
+    reset_with_requests('{mode_write}, 1, answers);
+    expect_reg(REG_CTRL, '0, "CTRL written in the last reset cycle");
+    reset_with_requests('{count_write}, 1, answers);
+    expect_reg(REG_CNT_LOADS, '0, "CNT_LOADS written in the last reset cycle");
+
+    // Held through four reset cycles, dropped at the release
+    reset_with_requests('{count_write, mode_write, count_write, mode_write}, 4, answers);
+    expect_reg(REG_CTRL, '0, "CTRL written in the last four reset cycles");
+    expect_reg(REG_CNT_LOADS, '0, "CNT_LOADS written in the last four reset cycles");
+
+    // Last reset cycle and the two cycles after the release
+    reset_with_requests('{mode_write, ctrl_read, stores_write}, 1, answers);
+    if (answers.size() > 0 && answers[0] != '0) begin
+      tb_error($sformatf("CTRL read in the first cycle after reset returned %h", answers[0]));
+    end
+    expect_reg(REG_CNT_STORES, 64'h55, "CNT_STORES written in the second cycle after reset");
+    reg_write(REG_CNT_STORES, '0);
+
+    // Ordinary traffic after the resets
+    env.disp.stop_at = env.prog.ops.size();
+    run_program(60000);
+    drain_and_compare();
+    check_counters();
+  endtask
+
+  // A request queued between two edges is shown from the second edge on, so
+  // the queue is filled held + 1 edges before the release to put the first
+  // held requests in the last reset cycles, one a cycle
+  task automatic reset_with_requests(reg_req_t requests[$], int unsigned held,
+                                     output xdata_t answers[$]);
+    int unsigned shown;
+    int unsigned responses;
+    int unsigned results;
+    shown     = env.regs.reset_request_cycles.size();
+    responses = env.regs.responses;
+    results   = env.regs.results.size();
+
+    assert_reset();
+    cycles(2);
+    #0.2ns;
+    env.regs.present_in_reset = 1'b1;
+    foreach (requests[i]) env.regs.todo.push_back(requests[i]);
+    release_reset(held + 1);
+    env.regs.present_in_reset = 1'b0;
+    cycles(requests.size() + 4);
+
+    // The edges that saw a request with rst_ni low
+    if (env.regs.reset_request_cycles.size() != shown + held ||
+        env.regs.reset_request_cycles[shown] != env.reset_exit_cycle - longint'(held) ||
+        env.regs.reset_request_cycles[$] != env.reset_exit_cycle - 1) begin
+      tb_error($sformatf("%0d register requests shown in reset, expected %0d ending in cycle %0d",
+                         env.regs.reset_request_cycles.size() - shown, held,
+                         env.reset_exit_cycle - 1));
+    end
+
+    if (env.regs.responses != responses + requests.size() - held) begin
+      tb_error($sformatf("%0d register responses after a reset with %0d requests, %0d in reset",
+                         env.regs.responses - responses, requests.size(), held));
+    end
+    answers.delete();
+    for (int i = results; i < env.regs.results.size(); i++) begin
+      answers.push_back(env.regs.results[i]);
+    end
+  endtask
+
   // ===========================================================================
   // Design review cases
   // ===========================================================================
@@ -769,6 +855,42 @@ class tb_tests extends tb_test_base;
     drain_and_compare();
     tb_info($sformatf("%0d groups shown in flush cycles", env.disp.flush_cycle_groups));
     if (env.disp.flush_cycle_groups < 50) tb_error("fewer than 50 groups shown in flush cycles");
+  endtask
+
+  // Issue and data offers that a flush kills stay on the ports in the flush
+  // cycle and go in the next, and the LSU must take none of them
+  task automatic issue_in_flush();
+    cfg.set_stress();
+    cfg.mispredict_pct  = 12;
+    cfg.nuke_permille   = 20;
+    cfg.issue_delay_max = 4;
+    cfg.data_delay_max  = 6;
+    cfg.issue_idle_pct  = 5;
+    cfg.issue_in_flush  = 1;
+    build_env();
+    env.prog.map_data_pages(env.pt, 6, 1);
+    env.prog.gen_random(1500, 2, 3, cfg.gap_max);
+    env.prog.gen_pairs(300, cfg.gap_max);
+    start();
+    run_program(300000);
+    drain_and_compare();
+    check_counters();
+    tb_info($sformatf(
+            "flush cycles with a killed issue offer: %0d on a closed port, %0d on an open port",
+            env.sched.killed_closed_cycles,
+            env.sched.killed_open_cycles
+            ));
+    tb_info($sformatf(
+            "killed offers: %0d load, %0d store address, %0d store data, of %0d loads and %0d stores issued",
+            env.sched.killed_load_offers,
+            env.sched.killed_store_offers,
+            env.sched.killed_data_offers,
+            env.sched.loads_issued,
+            env.sched.stores_issued
+            ));
+    if (env.sched.killed_closed_cycles == 0) tb_error("no killed offer met a closed port");
+    if (env.sched.killed_open_cycles == 0) tb_error("no killed offer met an open port");
+    if (env.sched.killed_data_offers == 0) tb_error("no killed store data shown in a flush cycle");
   endtask
 
   // ===========================================================================
