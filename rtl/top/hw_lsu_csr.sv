@@ -229,7 +229,7 @@ module hw_lsu_csr
 
   `HW_ASSERT_KNOWN(a_rsp_valid_known, rsp_valid_o)
   `HW_ASSERT_KNOWN(a_req_valid_known, req_valid_i)
-  `HW_ASSERT(a_rsp_follows_req, rsp_valid_o == $past(req_valid_i))
+  `HW_ASSERT(a_rsp_follows_req, rsp_valid_o == ($past(req_valid_i) && $past(rst_ni)))
   `HW_ASSERT(a_rsp_known, rsp_valid_o |-> !$isunknown(rsp_rdata_o))
   `HW_ASSERT(a_mode_legal, mode_o inside {PRED_STORE_SET, PRED_CONSERVATIVE, PRED_SPECULATIVE})
   `HW_ASSERT_ONEHOT0(a_one_counter_written, cnt_write)
