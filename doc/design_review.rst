@@ -33,7 +33,9 @@ cycle, and two store pipes that match different loads were worked through the
 rules only and found no fault. The review of the cap of three closed cycles
 on each issue port, of the retire counts kept off the violation search and
 of the head operation address taken from the LQ only at the ROB head found
-no fault, so it adds no row. The cases worked through were a split half
+no fault in the logic, so it adds no row, but it read the flush of a held
+half against the logic only and missed two assertions that forbade it
+(RL-4). The cases worked through were a split half
 refused in two cycles in a row and then taken, a flush of the head operation
 while its half is held and in the cycle in which the select takes it, the
 oldest ready load sent to pipe 1 while pipe 0 is closed, the picks of the
@@ -714,3 +716,40 @@ those of the *Headway-LSU Microarchitecture Specification*.
        Sections 3.4 and 9.2.
      - ``make pnr`` (retire count paths +70.8 ps after global routing, the
        replay request fails, README Known issues, item 3)
+   * - RL-4
+     - An 8-byte load that crosses a doubleword waits at the ROB head while
+       younger loads, replayed after invalidations every third cycle, fill
+       both load pipes. Its first-half request is refused in one cycle and
+       the ROB flushes from it in the next, with ``head_busy_o`` low. The
+       hold assertions of the split sequencer passed ``valid && !kill_i``
+       as the valid of the handshake macro, which repeats it in the
+       consequent, so they demanded no kill in the cycle after a refusal
+       and stopped the simulation. The ports were right.
+     - Low
+     - The handshake macro takes a drop condition that ends the obligation
+       in its own cycle, and both assertions pass the kill there. The
+       synthesized logic is unchanged.
+     - ``dv test split_head_flush_wait``, ``dv test
+       split_head_flush_wait_store``
+   * - RL-5
+     - A register write shown in the last reset cycle. The register block's
+       assertion and the protocol checker compared the response valid with
+       the past request valid alone, so both fired in the first cycle after
+       the release, although the request is not taken in reset
+       (*Headway-LSU Interface Specification*, Section 6) and no response
+       followed.
+     - Low
+     - Both compare with the past request valid and the past reset level.
+       The synthesized logic is unchanged.
+     - ``dv test reg_request_in_reset``
+   * - RL-6
+     - A load or store issue offer killed by a flush is kept on its closed
+       port in the flush cycle and dropped in the next, as Section 3.1 of
+       the *Headway-LSU Interface Specification* allows. The protocol
+       checker demanded the offer in the next cycle. The LSU took no killed
+       issue.
+     - Low
+     - The checker's trigger leaves out a cycle with a flush request, as
+       its dispatch check already did. The scheduler model can keep killed
+       offers on the ports in the flush cycle.
+     - ``dv test issue_in_flush``

@@ -425,7 +425,7 @@ the group of its cycle reads more than two table copies. Slots presented in
 a cycle with ``flush_valid_i`` are never allocated, whatever
 ``disp_ready_o`` shows, because every such slot is younger than the flush
 point. For the same reason a dispatch group or an issue killed by a flush
-may be withdrawn in the flush cycle.
+may be withdrawn from the flush cycle on.
 
 The scheduler may issue an operation no earlier than two cycles after D0.
 
@@ -456,6 +456,7 @@ often stores miss the DTLB.
 The store data is given once on either store data port, ``st_data_i`` = {SQ
 pointer, 64-bit register value}. It is always accepted, may come before or
 after the address, and uses the low bytes of the value for narrow stores.
+Data for a store that the flush of its cycle kills is accepted and dropped.
 
 3.4 Load writeback
 ------------------
@@ -759,12 +760,12 @@ any cycle and has no response.
 
 The registers are 64 bits wide and addressed by byte with an 8-bit address.
 A request (``reg_req_i`` = {address, write flag, 64-bit data}) is taken in
-every cycle in which ``reg_req_valid_i`` is high, and ``reg_rsp_valid_o`` with
-``reg_rsp_rdata_o`` follows in the next cycle. A write returns zero. An
-unmapped address, including one that is not a multiple of 8, reads as zero
-and ignores writes, and so does every bit that the table below does not
-name. The registers are listed in that table, and ``sw/hw_lsu_regs.h``
-gives the same offsets and fields for software.
+every cycle outside reset in which ``reg_req_valid_i`` is high, and
+``reg_rsp_valid_o`` with ``reg_rsp_rdata_o`` follows in the next cycle. A
+write returns zero. An unmapped address, including one that is not a
+multiple of 8, reads as zero and ignores writes, and so does every bit that
+the table below does not name. The registers are listed in that table, and
+``sw/hw_lsu_regs.h`` gives the same offsets and fields for software.
 
 ======= ===================== ====== =========================================
 Offset  Name                  Access Contents

@@ -1365,5 +1365,6 @@ Every feature of this specification is built. The split accesses of Section
 named ``split_*`` and ``order_split_*``, ``dr16_split_store_page``,
 ``dr26_split_store_one_free`` and ``dr27_split_load_no_l1d``. Among them are
 page crossings, faults and DTLB misses of either page, a first page whose
-DTLB entry was replaced and faults at the head, a flush between the halves
-and a split store whose second half finds the CSB full.
+DTLB entry was replaced and faults at the head, a flush between the halves,
+an interrupt of the head while a half waits for pipe 0 and a split store
+whose second half finds the CSB full.
