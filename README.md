@@ -118,6 +118,7 @@ missing, and it prints the elapsed time of each target at the end.
 | `make elab` | Yosys elaboration of both builds, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of store-to-load forwarding, LQ, SQ and CSB entry accounting, CSB write order, and the CSB write, SQ drain, LQ retirement, LQ replay, miss-data wait and ordering unit bounds at small queue sizes (scope in the Headway-LSU Interface Specification, Section 9), one line per proof, failing on any proof that fails, times out or is undecided |
 | `make mutants` | the mutant rows of the units listed in `dv/mutants/ci_units.txt`, each built in its own copy of the RTL and run on its catching test |
+| `make equiv REF=rev MODULES='...'` | compares the synthesis text of the whole file list with that of revision REF, and proves each named module equivalent to its text at REF with eqy on both builds at full and layout sizes (outside CI) |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
 | `make pnr` | ORFS synthesis, floorplan, placement, clock tree, routing and finish of the RVWMO build at the layout sizes, then the layout report (outside CI) |
@@ -556,14 +557,21 @@ the machine. The third ran `make pnr` on commit f1db6e4, with the prepared
 S3 request, the issue port cap, the RVTSO window slots, the head operation
 address fix and the port budgets of Section 3.6 of the *Headway-LSU
 Interface Specification*, at 50% utilization and with four router threads.
-The only later RTL change, the move of the issue port cap into the shared
-module `hw_issue_cap`, was shown equal to it by a Yosys equivalence check
-of `hw_lsu_lq_select` and `hw_lsu_sq` at the proof sizes. The third
-run shared the machine with one `.ci/run` from global placement to global
-routing and with another during detailed routing. Its detailed router was
-killed by the kernel at a peak of 23.3 GB after 22 min 53 s, 10% into its
-first iteration. No run has reached the end of detailed routing, so `make pnr` has
-not passed and its report has not run on a routed design.
+The third run shared the machine with one `.ci/run` from global placement
+to global routing and with another during detailed routing. Its detailed
+router was killed by the kernel at a peak of 23.3 GB after 22 min 53 s, 10%
+into its first iteration. No run has reached the end of detailed routing,
+so `make pnr` has not passed and its report has not run on a routed design.
+
+Two later changes leave the synthesized logic of the third run as it was.
+The move of the issue port cap into the shared module `hw_issue_cap` was
+shown equal to it by a Yosys equivalence check of `hw_lsu_lq_select` and
+`hw_lsu_sq` at the proof sizes. The changes after commit 227e541 touch
+assertions only, and `make equiv REF=227e541 MODULES="hw_lsu_order_split
+hw_lsu_csr"` found the synthesis text of the whole file list unchanged at
+full and layout sizes and proved both modules equivalent on both builds at
+both sizes.
+
 The figures of the second and third runs are given in the table below. The
 third run's placement and global route figures were printed by the report
 script in place mode on the global route database
@@ -823,3 +831,17 @@ Each entry below is one known issue, with its reason.
     combinational modules (the LQ and SQ picks, the DTLB port,
     `hw_onehot_mux` and `hw_find_first`) carry a clock and reset for their
     assertions only.
+20. A reading of every RTL assertion, the protocol checker and the formal
+    harnesses for properties that refuse legal input left these points.
+    The protocol checker lets a dispatch group or an issue offer drop in
+    and after any cycle with a flush request, even one held back by
+    `head_busy_o` or one that does not kill the offer, because the
+    scheduler and dispatch models withdraw offers on such a request. The
+    CSB harness keeps the L1D offline for at most one cycle after a reset
+    and takes no done response while it is offline, the ordering unit
+    harness holds the SQ head view in the cycle after its done pulse and
+    takes no atomic response outside the request and response states, not
+    even one owed from before a reset, so `make formal` does not cover
+    those sequences. The interrupt tests of a split access cannot see the
+    half request, so they do not measure the two-cycle wait of the
+    *Headway-LSU Interface Specification*, Section 9.5.1.
