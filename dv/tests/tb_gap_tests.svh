@@ -659,10 +659,7 @@ class tb_gap_tests extends tb_squash_tests;
     env.disp.stop_at = env.prog.ops.size();
     checked          = 0;
     for (int i = 0; i < 40000 && !too_many_errors(); i++) begin
-      if (env.disp.next_prog >= env.disp.stop_at && env.disp.valid == '0 &&
-          env.rob.live_ops() == 0) begin
-        break;
-      end
+      if (round_idle()) break;
       tick();
       checked += check_arch_values();
     end

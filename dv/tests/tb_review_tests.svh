@@ -333,25 +333,25 @@ class tb_review_tests extends tb_test_base;
     tb_error($sformatf("%s did not complete within %0d cycles", what, limit));
   endtask
 
+  // The program up to stop_at is dispatched and nothing is live
+  function bit round_idle();
+    return env.disp.next_prog >= env.disp.stop_at && env.disp.valid == '0 &&
+        env.rob.live_ops() == 0;
+  endfunction
+
+  function void report_unfinished(string what, int unsigned limit);
+    if (too_many_errors()) return;
+    tb_error($sformatf("%s: not finished after %0d cycles, head %s", what, limit,
+                       (env.rob.q.size() > 0) ? env.rob.describe(0) : "none"));
+  endfunction
+
   // Runs the program up to stop_at until nothing is live
   task automatic finish_round(string what, int unsigned limit = 3000);
     for (int unsigned i = 0; i < limit && !too_many_errors(); i++) begin
-      if (env.disp.next_prog >= env.disp.stop_at && env.disp.valid == '0 &&
-          env.rob.live_ops() == 0) begin
-        return;
-      end
+      if (round_idle()) return;
       tick();
     end
-    if (!too_many_errors()) begin
-      tb_error($sformatf(
-               "%s: not finished after %0d cycles, head %s",
-               what,
-               limit,
-               (env.rob.q.size() > 0) ? env.rob.describe(
-                   0
-               ) : "none"
-               ));
-    end
+    report_unfinished(what, limit);
   endtask
 
   task automatic finish_program();

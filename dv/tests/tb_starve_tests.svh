@@ -359,8 +359,7 @@ class tb_starve_tests extends tb_review_tests;
 
     for (int unsigned i = 0; i < RoundCycles && !too_many_errors(); i++) begin
       int idx;
-      if (env.disp.next_prog >= env.disp.stop_at && env.disp.valid == '0 &&
-          env.rob.live_ops() == 0) begin
+      if (round_idle()) begin
         finished = 1'b1;
         break;
       end
@@ -415,10 +414,7 @@ class tb_starve_tests extends tb_review_tests;
       end
     end
 
-    if (!finished && !too_many_errors()) begin
-      tb_error($sformatf("%s: not finished after %0d cycles, head %s", what, RoundCycles,
-                         (env.rob.q.size() > 0) ? env.rob.describe(0) : "none"));
-    end
+    if (!finished) report_unfinished(what, RoundCycles);
     if (issued < 0) tb_error($sformatf("%s: split access never issued", what));
     env.rob.interrupt_pending = 1'b0;
   endtask
