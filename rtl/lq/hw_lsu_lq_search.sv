@@ -741,9 +741,31 @@ module hw_lsu_lq_search
     end
   end
 
-  // The L1D responses only select
-  assign l3_took  = took_data[LD_PIPES:1];
-  assign squash_o = squash_by[l3_took];
+  assign l3_took = took_data[LD_PIPES:1];
+
+  // Request for each pair of L1D responses. The response flag of an L3 pass
+  // comes from the port late in the cycle, so it selects among requests that
+  // already hold the rest of the took-data term.
+  outcome_t   [Outcomes-1:0] took_by_rsp;
+  lq_squash_t [Outcomes-1:0] squash_by_rsp;
+  outcome_t                  l3_rsp;
+
+  always_comb begin
+    for (int r = 0; r < Outcomes; r++) begin
+      took_by_rsp[r] = outcome_t'(r);
+      for (int p = 0; p < LD_PIPES; p++) begin
+        took_by_rsp[r][p] = !l3_take_i[p].valid || l3_take_i[p].take
+                            || (l3_take_i[p].take_rsp && took_by_rsp[r][p]);
+      end
+      squash_by_rsp[r] = squash_by[took_by_rsp[r]];
+    end
+
+    for (int p = 0; p < LD_PIPES; p++) begin
+      l3_rsp[p] = l3_take_i[p].rsp;
+    end
+  end
+
+  assign squash_o = squash_by_rsp[l3_rsp];
 
   // ===========================================================================
   // Assertions
