@@ -363,8 +363,13 @@ module hw_lsu
   // Load pipes
   // ===========================================================================
 
+  // The halves of a split access run in pipe 0 alone. The other pipes drop the
+  // half fields of their replays, so that synthesis removes the logic behind
+  // them rather than tying it off at the unit's ports.
   for (genvar p = 0; p < LD_PIPES; p++) begin : g_ld_pipe
-    hw_lsu_ld_pipe u_ld_pipe (
+    hw_lsu_ld_pipe #(
+        .TakesHalves(p == 0)
+    ) u_ld_pipe (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .issue_valid_i   (ld_issue_valid_i[p] && ld_issue_ready_o[p]),
@@ -417,7 +422,9 @@ module hw_lsu
   // ===========================================================================
 
   for (genvar p = 0; p < ST_PIPES; p++) begin : g_st_pipe
-    hw_lsu_st_pipe u_st_pipe (
+    hw_lsu_st_pipe #(
+        .TakesHalves(p == 0)
+    ) u_st_pipe (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .issue_valid_i   (st_issue_valid_i[p] && st_issue_ready_o[p]),

@@ -6,7 +6,9 @@
 
 module hw_lsu_ld_pipe
   import hw_lsu_pkg::*;
-(
+#(
+    parameter bit TakesHalves = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -206,7 +208,7 @@ module hw_lsu_ld_pipe
   // ===========================================================================
 
   assign l0_replay   = replay_i.valid;
-  assign l0_half     = replay_i.valid && replay_i.half;
+  assign l0_half     = TakesHalves && replay_i.valid && replay_i.half;
   assign l0_probe    = l0_half && (replay_i.mask == '0);
   assign l0_valid    = replay_i.valid || issue_valid_i;
   assign lq_rd_ptr_o = l0_replay ? replay_i.lq_ptr : issue_i.lq_ptr;
@@ -639,6 +641,7 @@ module hw_lsu_ld_pipe
 `endif
 
   `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
+  `HW_ASSERT_NEVER(a_half_taken, !TakesHalves && replay_i.valid && replay_i.half)
   `HW_ASSERT(a_l1_op, l1_valid_q |-> (l1_q.op == OP_LOAD) || (l1_q.op == OP_LR))
   `HW_ASSERT(a_tlb_request_live, dtlb_req_valid_o |-> $past(l0_valid && !l0_kill))
   `HW_ASSERT(a_request_not_owed, l1d_req_valid_o |-> !owed_i[l1d_req_o.id] && l1d_online_i)

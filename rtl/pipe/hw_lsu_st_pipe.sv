@@ -6,7 +6,9 @@
 
 module hw_lsu_st_pipe
   import hw_lsu_pkg::*;
-(
+#(
+    parameter bit TakesHalves = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -113,7 +115,7 @@ module hw_lsu_st_pipe
   // ===========================================================================
 
   assign s0_replay   = replay_i.valid;
-  assign s0_half     = replay_i.valid && replay_i.half;
+  assign s0_half     = TakesHalves && replay_i.valid && replay_i.half;
   assign s0_valid    = replay_i.valid || issue_valid_i;
   assign sq_rd_ptr_o = s0_replay ? replay_i.sq_ptr : issue_i.sq_ptr;
 
@@ -305,6 +307,7 @@ module hw_lsu_st_pipe
   // ===========================================================================
 
   `HW_ASSERT_NEVER(a_issue_and_replay, issue_valid_i && replay_i.valid)
+  `HW_ASSERT_NEVER(a_half_taken, !TakesHalves && replay_i.valid && replay_i.half)
   `HW_ASSERT(a_replay_after_miss, replay_i.valid && !replay_i.half |-> sq_rd_i.tlb_wait)
   `HW_ASSERT(a_issue_op, s0_valid |-> op_has_sq(sq_rd_i.op))
   `HW_ASSERT(a_tlb_request_live, dtlb_req_valid_o |-> $past(s0_valid && !s0_kill))
