@@ -108,7 +108,9 @@ synth:
 # -----------------------------------------------------------------------------
 
 pnr:
-	$(MAKE) -C syn pnr BUILD=RVWMO
+	@set -e; for b in $(BUILDS); do \
+	  $(MAKE) -C syn pnr BUILD=$$b; \
+	done
 
 place:
 	$(MAKE) -C syn place BUILD=RVWMO

@@ -5,7 +5,7 @@
 ROOT          := $(abspath ..)
 BUILD_DIR     ?= $(ROOT)/build/syn
 BUILD         ?= RVWMO
-JOBS          ?= 4
+JOBS          ?= $(shell nproc)
 
 # The detailed router's memory grows with its threads, and seven took 23.8 GB at the layout sizes
 ROUTE_JOBS    ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)

@@ -72,3 +72,9 @@ export CORE_MARGIN           = 2
 export PLACE_DENSITY         = 0.60
 export TNS_END_PERCENT       = 100
 export IO_CONSTRAINTS        = $(SYN_DIR)/hw_lsu_io.tcl
+
+# Repair aims past the limits, because detailed routing lengthens the nets
+# that placement and global routing estimate
+export SETUP_SLACK_MARGIN    = 50
+export SLEW_MARGIN           = 20
+export CAP_MARGIN            = 20
