@@ -6,7 +6,8 @@
 #                                  say whether synthesis reads the same text from
 #                                  both trees, then prove with eqy that each module
 #                                  has the same logic in both, on both builds at
-#                                  full size and at the layout sizes of syn/Makefile
+#                                  full size and at the layout sizes of syn/Makefile.
+#                                  EQUIV_NOMATCH names signals left unmatched.
 set -euo pipefail
 
 out=$(realpath -m "$1")
@@ -39,6 +40,16 @@ use sby
 depth 2
 engine smtbmc bitwuzla
 EOF
+  # Signals that only the assertions still read are left unmatched
+  if [ -n "${EQUIV_NOMATCH:-}" ]; then
+    {
+      echo "[match $module]"
+      for signal in $EQUIV_NOMATCH; do
+        printf 'gold-nomatch %s\ngate-nomatch %s\n' "$signal" "$signal"
+      done
+      echo "gold-match *"
+    } >> "$out/$name.eqy"
+  fi
   rm -rf "${out:?}/$name"
   if eqy -f -j "${EQUIV_JOBS:-2}" -d "$out/$name" "$out/$name.eqy" > "$out/$name.log" 2>&1; then
     echo "$module $build $sizes: equivalent"
