@@ -830,8 +830,10 @@ the L1D response. S3 therefore forms its result for each of the four
 combinations of the two flags. For each combination it forms the keep bit of
 every candidate, the winner among the kept candidates by the registered age
 order, and the request with its valid, ROB id, violation kind and training
-indices. The two flags then only select one of the four requests, so the
-L1D response passes through R, the flag and a four-way select on its way to
+indices. The four requests are then arranged again by the two R terms: for
+each pair of R values, A and B of each pipe choose the combination that the
+flags would take. R then only selects one of the four requests, so the L1D
+response passes through R and a four-way select on its way to
 ``replay_valid_o`` and ``replay_rob_id_o``. The flags of the LQ and L3
 candidates, the forward compare and the flush of the cycle enter every
 combination. The request is the same in every cycle as one formed from the
@@ -1210,6 +1212,7 @@ after the ordering unit has marked it split done.
 
 At the head, the sequencer ``hw_lsu_order_split`` sends each part through the
 replay slot of pipe 0, a load pipe for a load and a store pipe for a store.
+The other pipes ignore the half fields of their replays (``TakesHalves``).
 It raises a half request and holds it until the replay select of that queue
 takes it (Section 8.3). The select gives the next cycle's pipe 0 slot to the
 half and lowers that pipe's issue ready, and the oldest ready replay moves to
