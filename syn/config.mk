@@ -32,11 +32,14 @@ export SYNTH_ARGS            = -noabc
 export SYNTH_MEMORY_MAX_BITS = 4096
 
 # The units stay separate modules, so that the report counts cells per unit.
-# The slang front end names each module after its instance.
+# The slang front end names each module after its instance. The select of the
+# replay request by the L1D response stays apart too, so that ABC cannot merge
+# the late response into the logic before it.
 LSU_UNITS := u_dispatch u_ssp u_lq u_sq u_fwd u_csb u_order u_csr \
              g_ld_pipe[0].u_ld_pipe g_ld_pipe[1].u_ld_pipe g_st_pipe[0].u_st_pipe g_st_pipe[1].u_st_pipe
 unit_module = hw_lsu_$(patsubst u_%,%,$(lastword $(subst ., ,$(1))))$$hw_lsu.$(1)
-export SYNTH_KEEP_MODULES    = $(foreach u,$(LSU_UNITS),$(call unit_module,$(u)))
+export SYNTH_KEEP_MODULES    = $(foreach u,$(LSU_UNITS),$(call unit_module,$(u))) \
+                               hw_onehot_mux$$hw_lsu.u_lq.u_search.u_rsp_select
 
 # Adders go through the Kogge-Stone map of the flow. Full-adder extraction is
 # left out because it is slow on a design of this size.

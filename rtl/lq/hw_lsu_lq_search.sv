@@ -749,6 +749,7 @@ module hw_lsu_lq_search
   outcome_t   [Outcomes-1:0] took_by_rsp;
   lq_squash_t [Outcomes-1:0] squash_by_rsp;
   outcome_t                  l3_rsp;
+  logic       [Outcomes-1:0] rsp_select;
 
   always_comb begin
     for (int r = 0; r < Outcomes; r++) begin
@@ -763,9 +764,25 @@ module hw_lsu_lq_search
     for (int p = 0; p < LD_PIPES; p++) begin
       l3_rsp[p] = l3_take_i[p].rsp;
     end
+
+    for (int r = 0; r < Outcomes; r++) begin
+      rsp_select[r] = l3_rsp == outcome_t'(r);
+    end
   end
 
-  assign squash_o = squash_by_rsp[l3_rsp];
+  // Synthesis keeps this select as a module of its own (syn/config.mk). ABC
+  // takes every input of a module as arriving at once, and inside the LQ it
+  // had merged the response flags deep into the request logic.
+  hw_onehot_mux #(
+      .Entries(Outcomes),
+      .Width  ($bits(lq_squash_t))
+  ) u_rsp_select (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (squash_by_rsp),
+      .select_i(rsp_select),
+      .data_o  (squash_o)
+  );
 
   // ===========================================================================
   // Assertions
