@@ -5,7 +5,7 @@
 LQ_TB_DIR   := unit/lq
 LQ_TB_FILES := $(LQ_TB_DIR)/tb_lq_if.sv $(LQ_TB_DIR)/tb_lq_pkg.sv $(LQ_TB_DIR)/tb_lq_top.sv
 LQ_TB_DEPS  := $(LQ_TB_FILES) $(wildcard $(LQ_TB_DIR)/*.svh) $(LQ_TB_DIR)/unit.mk
-LQ_RTL      := rtl/hw_lsu_pkg.sv $(filter rtl/lq/% rtl/lib/hw_find_first.sv rtl/lib/hw_issue_cap.sv rtl/pipe/hw_lsu_flush_kill.sv,$(shell grep -v '^+' $(RTL_LIST)))
+LQ_RTL      := rtl/hw_lsu_pkg.sv $(filter rtl/lq/% rtl/lib/hw_find_first.sv rtl/lib/hw_issue_cap.sv rtl/lib/hw_onehot_mux.sv rtl/pipe/hw_lsu_flush_kill.sv,$(shell grep -v '^+' $(RTL_LIST)))
 LQ_VFLAGS   := $(subst --top-module tb_top,--top-module tb_lq_top,$(VFLAGS))
 
 UNIT_BINS   += $(BUILD_DIR)/unit_lq/RVWMO/Vtb $(BUILD_DIR)/unit_lq/RVTSO/Vtb
