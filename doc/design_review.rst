@@ -753,3 +753,23 @@ those of the *Headway-LSU Microarchitecture Specification*.
        its dispatch check already did. The scheduler model can keep killed
        offers on the ports in the flush cycle.
      - ``dv test issue_in_flush``
+   * - RL-7
+     - The half fields of a pipe 1 replay are always zero, because split
+       halves run in pipe 0 alone. Kept as a unit in synthesis, each pipe 1
+       held the logic behind them, and the flow tied it to one tie cell per
+       unit port, which drove 42 to 96 pins at up to 773 ps of slew.
+     - Medium
+     - Every pipe but pipe 0 drops the half fields (``TakesHalves``), and
+       ``a_half_taken`` checks that no half reaches it. Section 9.6.
+     - ``make pnr`` (no pin over the slew limit after global routing on
+       either build), ``a_half_taken`` in every top-level test
+   * - RL-8
+     - ABC maps each kept unit as if all its inputs arrived at once, so the
+       four-way select of the replay request by the L1D response flags was
+       built as a chain of five gates with the flags near its start.
+     - Medium
+     - The requests are arranged by the response flags, and the select is
+       an ``hw_onehot_mux`` instance that synthesis keeps as a module.
+       Section 7.2.
+     - ``make pnr`` (the RVTSO replay request meets its budget after global
+       routing, README Known issues, item 3)

@@ -834,7 +834,8 @@ indices. The four requests are then arranged again by the two R terms: for
 each pair of R values, A and B of each pipe choose the combination that the
 flags would take. R then only selects one of the four requests, so the L1D
 response passes through R and a four-way select on its way to
-``replay_valid_o`` and ``replay_rob_id_o``. The flags of the LQ and L3
+``replay_valid_o`` and ``replay_rob_id_o``. Synthesis keeps that select
+(``u_rsp_select``) as a module of its own. The flags of the LQ and L3
 candidates, the forward compare and the flush of the cycle enter every
 combination. The request is the same in every cycle as one formed from the
 two flags directly.

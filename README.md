@@ -121,7 +121,7 @@ missing, and it prints the elapsed time of each target at the end.
 | `make equiv REF=rev MODULES='...'` | compares the synthesis text of the whole file list with that of revision REF, and proves each named module equivalent to its text at REF with eqy on both builds at full and layout sizes (outside CI) |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
-| `make pnr` | ORFS synthesis, floorplan, placement, clock tree, routing and finish of the RVWMO build at the layout sizes, then the layout report (outside CI) |
+| `make pnr` | ORFS synthesis, floorplan, placement, clock tree, routing and finish of the RVWMO build and then the RVTSO build at the layout sizes, each followed by the layout report (outside CI) |
 | `make place` | ORFS synthesis, floorplan and placement of the full-size RVWMO build, then the report in placement mode (outside CI) |
 | `make gls` | the layout netlist from reset with unknown flops under Icarus, and one top-level test on the RTL and on the netlist at the layout sizes under Verilator (outside CI) |
 | `make -C dv/tests/cases check` | rebuilds the test programs, reruns them on Spike and compares the traces with the committed ones (outside CI) |
@@ -306,15 +306,18 @@ FENCE that waits for the L1D to come online, the typed link field of the LQ
 entry, pointer adders with a count one bit wider, the move of the picks
 to a shared find-first module and of the CSB hold-back to a module of its
 own, the cap on closed issue port cycles, the RVTSO window slots that keep
-the retire counts off the violation search, and the address of a head
-operation taken from the LQ only at the ROB head. The figures in this table
+the retire counts off the violation search, the address of a head
+operation taken from the LQ only at the ROB head, the replay requests
+arranged by the L1D response flags with their select kept as a module, and
+the half fields dropped by every pipe but pipe 0. The figures in this table
 were also timed with the SDC of that commit, in which the retire counts
 arrived at 500 ps and the replay request could leave at 2,000 ps, not with
 the budgets of the *Headway-LSU Interface Specification*, Section 3.6. The
 first two layout runs below took the RTL of commit a4e502f at reduced sizes
 and the third that of commit f1db6e4. `make gls` was run on the netlists of
 the second and third runs and on a netlist of the release 1.0 RTL at the
-same sizes.
+same sizes. `make synth` passed on a clean checkout of commit 1bd7aeb in 62
+minutes on an 8-core machine, and its figures were not kept.
 
 | Figure | RVWMO | RVTSO |
 |---|---|---|
@@ -406,14 +409,23 @@ macros, and every other size is as in the product.
 | `HW_LSU_CSB_DEPTH` | 16 | 4 |
 | `HW_LSU_LFST_DEPTH` | 64 | 8 |
 
-`make pnr` runs the stock ORFS flow through `finish` in `build/syn/pnr_RVWMO`
-with the configuration and SDC of synthesis, and then
-`make -C syn pnr-report`, which can also run alone on a finished layout and
-writes `layout_report.log` beside the flow's reports (or into
-`REPORT_DIR`). Detailed routing runs with four threads (`ROUTE_JOBS`, or
-`JOBS` when that is lower) because the router's memory grows with its
-threads, and every other step runs with `JOBS`. Four threads did not keep
-the router of the third run below (Known issues, item 3).
+`make pnr` runs the stock ORFS flow through `finish` for the RVWMO build in
+`build/syn/pnr_RVWMO` and then for the RVTSO build in `build/syn/pnr_RVTSO`,
+with the configuration and SDC of synthesis. After each layout it runs
+`make -C syn pnr-report BUILD=...`, which can also run alone on a finished
+layout and writes `layout_report.log` beside the flow's reports (or into
+`REPORT_DIR`). Every unit is in the layout at the sizes above, kept as its
+own module as in synthesis. Detailed routing runs with four threads
+(`ROUTE_JOBS`, or `JOBS` when that is lower) because the router's memory
+grows with its threads, and every other step runs with `JOBS`, which is the
+number of cores unless given. Four threads did not keep the router within
+the machine's memory in two runs (Known issues, item 3).
+
+The flow's repair steps aim 50 ps past zero setup slack and 20% inside the
+slew and capacitance limits (`SETUP_SLACK_MARGIN`, `SLEW_MARGIN` and
+`CAP_MARGIN` in `syn/config.mk`), because detailed routing lengthens the
+nets that placement and global routing estimate. The margins steer the
+repair only, and the report checks the limits themselves.
 
 The report script (`syn/pnr_report.tcl`) reads the flow's results, reports
 and logs in OpenROAD and prints the cells, flops, macros, die and core area,
@@ -612,6 +624,45 @@ table below.
 | Global routing and repair (`5_1`) | 18 min 3 s | 3.9 GB |
 | Detailed routing (`5_2`), killed | 22 min 53 s | 23.3 GB |
 
+A fourth run, of `make pnr` on a clean checkout of commit 1bd7aeb on an
+8-core machine of 24 GiB, routed the RVWMO build in 3.8 hours with the
+default of four threads for every step. Its report failed on WC setup
+(-37.7 ps), on 137 pins over the slew limit at WC (the worst 655.5 ps in
+load pipe 1) and on 99 at BC. Only the end of its output was kept, so its
+other figures are not given. The runs that followed, all at the sizes above
+and through global routing, are given in the table below. Their figures
+were read from the flow's global route report (`5_global_route.rpt`), which
+times the propagated clock with global route parasitics at WC.
+
+| Run | Worst setup slack, WC, RVWMO | Worst setup slack, WC, RVTSO | Pins over the slew limit | Path of the worst slack |
+|---|---|---|---|---|
+| Commit 1bd7aeb | not run | -93.5 ps | 106, on two constant nets | `l1d_ld_rsp_i` to `replay_rob_id_o` |
+| RTL of commit 67359dc with the units flattened in synthesis, a change not kept | -180.1 ps | -255.9 ps | none | `l1d_ld_rsp_valid_i` or `l1d_ld_rsp_i` to `replay_rob_id_o` |
+| Commit a83073c | -93.8 ps | -87.5 ps | none | `l1d_ld_rsp_i` to `replay_rob_id_o` |
+| Commit f6a30ff | -85.2 ps | -1.7 ps | none | `rob_head_id_i` to `replay_rob_id_o` (RVWMO), `dtlb_rsp_i` to the searched flag of an LQ entry (RVTSO) |
+
+Every slew violation of commit 1bd7aeb was on a constant net of load pipe 1
+or store pipe 1, fed by a tie cell through a port of the kept unit. These
+nets carry the half fields of a pipe 1 replay, which are always zero, and
+from commit a83073c on every pipe but pipe 0 drops them. Flattening the
+units removed the constant nets too, but ABC then merged the L1D response
+into the request logic, so it was not kept. Commit a83073c also arranges
+the four prepared replay requests by the response flags, and commit
+f6a30ff keeps the four-way select of that request as a module of its own
+in synthesis. ABC maps a module as if every input arrived at once, and it
+had built the select as a chain of five gates with the response flags near
+its start. The runs of commits a83073c and f6a30ff reported no hold,
+capacitance or fanout violation.
+
+The RVTSO run of commit 1bd7aeb had the flow settings of that commit and
+shared the machine with another layout. Its detailed router, with four
+threads, was killed by the kernel at a peak of 23.4 GB of its own after
+8 min 54 s of its first iteration, 20% through it. The same global route with two router threads
+reached 10% of that iteration at 6.2 GB in 3 min 53 s and was then stopped
+to free the machine, so the memory of two threads over a whole run is not
+known. No run after commit 1bd7aeb was routed, so the routed figures of the
+current RTL are not known.
+
 `make gls` was run on the synthesized netlist of the third run (RTL of
 commit f1db6e4), with the testbench and RTL model of commit a2e3fbd, and
 gave the figures in the table below. The netlist of the second run gave the
@@ -621,6 +672,8 @@ same figures with 1,782 cycles.
 |---|---|---|
 | Control outputs known after reset, from unknown flops | 19 of 19, in each of 32 cycles | `make gls` |
 | `smoke` on the netlist | pass, 600 operations in 1,860 cycles as on the RTL | `make gls` |
+
+No later netlist has been run by `make gls`.
 
 ## Known issues
 
@@ -649,28 +702,31 @@ Each entry below is one known issue, with its reason.
    Specification*, Section 3.6, or with the RTL changes since commit
    2945c34, so the full-size figures of the replay request and the retire
    count paths under those budgets are not known.
-3. `make pnr` does not pass after three layout runs at the reduced sizes
-   (Place and route). The third run, on commit f1db6e4 with the port budgets
-   of the *Headway-LSU Interface Specification*, Section 3.6, fails WC setup
-   by 198.5 ps after global routing (-206.0 ps in the report's placement
-   estimate) from the L1D load response, which arrives at 1,250 ps, to
-   `replay_rob_id_o`, which must leave by 1,750 ps. Synthesis at the layout
-   sizes had given +96.0 ps (RVWMO) and +43.4 ps (RVTSO) on that path, with
-   ideal clocks and no wires (`make -C syn synth BUILD=...` with
-   `LSU_SIZES` set to the layout sizes). The budget is 250 ps tighter than
-   the one of the second run, which failed the same path by 90.6 ps, because
-   the ROB forms the retire counts from the request in the same cycle. The
-   retire count paths meet their share (+70.8 ps). On the global route
-   database the report counts 105 pins over the slew limit at WC and 90 at
-   BC, so the layout report would fail on them too. The detailed router,
-   with four threads, was killed at a peak of 23.3 GB 10% into its first
-   iteration, so the thread limit does not keep it within the 23 GB of the
-   build machine at 138,000 instances. Routing, router violations, routed
-   slack and the layout report on a routed design are therefore not shown.
-   No further cure of the replay path was made. It needs the request to be
-   decided from less of the L1D response (for example the hit flags alone)
-   or a larger share of the cycle for the LSU in Section 3.6, and the layout
-   needs sizes or a split into units that the router can hold in memory.
+3. `make pnr` does not pass (Place and route). On the current RTL (commit
+   f6a30ff), laid out through global routing, the RVWMO build fails WC
+   setup by 85.2 ps from `rob_head_id_i`, which arrives at 500 ps, to
+   `replay_rob_id_o`, which must leave by 1,750 ps. That path runs through
+   the flush kill of the S3 candidates, their keep and win terms and the
+   request. The RVTSO build fails by 1.7 ps at one endpoint, from the DTLB
+   response to the searched flag of an LQ entry. Every other check that
+   global routing can show is met on both builds: no pin is over a slew,
+   capacitance or fanout limit, hold is met, and the RVTSO replay request
+   meets its budget. The routed RVWMO layout of commit 1bd7aeb failed by
+   37.7 ps, so routing costs setup slack beyond these figures, which the
+   50 ps repair margin is meant to cover. The current RTL has not been
+   routed, because its layouts reached global routing too late to route
+   them, and the RVTSO build has never been routed. The detailed router
+   took 23.4 GB with four threads 20% into its first iteration on the
+   RVTSO build of commit 1bd7aeb and was killed by the kernel, while the
+   RVWMO run of the same commit routed with four threads on the same
+   machine, so `ROUTE_JOBS` may need to be lower for RVTSO. Synthesis maps
+   each kept unit without the arrival times of its inputs, so the replay
+   request, decided in the cycle of the L1D response and of the ROB head
+   it is compared with, depends on how ABC orders its logic. A cure of the
+   RVWMO path would take the ROB head of the cycle off the S3 flush
+   compare, which needs the flush rules reviewed first, or give the LSU a
+   larger share of the cycle in Section 3.6 of the *Headway-LSU Interface
+   Specification*. Neither was tried.
 4. The design has about 495,000 to 530,000 cells at full size and 135,000 at
    the layout sizes, past the 40,000 cells at which the flow is run at
    reduced sizes, and the SSIT's 2,048 valid bits alone take about 20,000
