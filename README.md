@@ -168,12 +168,12 @@ make target named in each row. The target tests are also pass criteria of
 | Target 4: contained forward from the SQ and the CSB | 4 cycles | 4 | 4 | `make test` (`target4_forward`, `dr12_csb_youngest`) |
 | CSB entry accepted after its allocation, ready L1D | at most 80 cycles | 66 | not measured | `make test` (`csb_hot_line`, measured from retirement) |
 | Tests (top level, unit and litmus) | all pass | 265 pass | 265 pass | `make test` |
-| RTL line points hit, both builds | at least 90% | 467 of 467 (100.0%) | 472 of 472 (100.0%) | `make coverage` |
+| RTL line points hit, both builds | at least 90% | 472 of 472 (100.0%) | 477 of 477 (100.0%) | `make coverage` |
 | RTL branch points hit, both builds | at least 90% | 538 of 540 (99.6%) | 541 of 543 (99.6%) | `make coverage` |
 | Test plan cover points hit | every point hit or listed | 326 of 327 hit, 1 excluded | 327 of 328 hit | `make coverage` (Known issues, item 13) |
 | Formal proofs at small sizes | the five properties | 13 proofs, 3 cover checks and the elaboration check pass, property 5 per unit (Known issues, item 12) | | `make formal` |
 | Mutants of the units in CI (deliberate test bugs) | none survives unwaived | 35 killed, 1 waived (M47), none survived or not run | | `make mutants` |
-| `.ci/run` on the 8-core machine | half an hour | 15 min 2 s (formal 199 s, test 633 s, mutants 586 s) | | `.ci/run` |
+| `.ci/run` on the 8-core machine | half an hour | 22 min 21 s (formal 409 s, test 856 s, mutants 887 s) | | `.ci/run` |
 | Murphi message model, with the CSB hold-back and drain | no error | 182,369 states, 12 s | 83,758 states, 6 s | `make model` |
 | Murphi pipeline model | no error | not run (RVTSO only) | 115,830 states, 59 s | `make model` |
 
@@ -817,13 +817,15 @@ Each entry below is one known issue, with its reason.
     atomic response in the cycle its request is accepted, the ordering
     unit's writeback state held by the late port, a write of the reserved
     mode value 3 and, in RVTSO, a flush that kills all 48 SQ entries.
-14. `.ci/run` took 15 minutes 2 seconds on the 8-core machine, on a clean
-    clone of commit 3f94701 with an empty HOME and nothing else large on
-    the machine, and the targets used 112 minutes of processor time. An
-    earlier run beside the detailed router of `make pnr` took 29 minutes
-    25 seconds, so a busy machine can miss the half-hour aim. The test target is the longest (633 s), and the test
-    models, built with coverage, take about 1.7 times as long to run as
-    models without it.
+14. `.ci/run` took 22 minutes 21 seconds on the 8-core machine, on a clean
+    clone of commit 0aafac3 with an empty HOME and nothing else large on
+    the machine, and the targets used 161 minutes of processor time. On
+    commit 3f94701 it had taken 15 minutes 2 seconds and 112 minutes, and
+    the cause of the rise was not looked into. An earlier run beside the
+    detailed router of `make pnr` took 29 minutes 25 seconds, so a busy
+    machine can miss the half-hour aim. The mutants and test targets are
+    the longest (887 s and 856 s), and the test models, built with
+    coverage, take about 1.7 times as long to run as models without it.
 15. The Murphi message model releases held-back CSB entries at any time, so
     the hold-back counters, the 80-cycle bound, the write registers, the L1D
     going offline, byte masks and the reuse delay are not modelled. In RVTSO
