@@ -121,7 +121,7 @@ missing, and it prints the elapsed time of each target at the end.
 | `make equiv REF=rev MODULES='...'` | compares the synthesis text of the whole file list with that of revision REF, and proves each named module equivalent to its text at REF with eqy on both builds at full and layout sizes (outside CI) |
 | `make model` | the Murphi models (outside CI, needs the Debian package rumur) |
 | `make -C syn synth BUILD=RVWMO` | ORFS synthesis on ASAP7 and OpenSTA timing at the WC and BC corners (outside CI) |
-| `make pnr` | ORFS synthesis, floorplan, placement, clock tree, routing and finish of the RVWMO build and then the RVTSO build at the layout sizes, each followed by the layout report (outside CI) |
+| `make pnr` | ORFS synthesis, floorplan, placement, clock tree, routing and finish of the RVWMO build and then, when that layout passes its report, of the RVTSO build at the layout sizes, each followed by the layout report (outside CI) |
 | `make place` | ORFS synthesis, floorplan and placement of the full-size RVWMO build, then the report in placement mode (outside CI) |
 | `make gls` | the layout netlist from reset with unknown flops under Icarus, and one top-level test on the RTL and on the netlist at the layout sizes under Verilator (outside CI) |
 | `make -C dv/tests/cases check` | rebuilds the test programs, reruns them on Spike and compares the traces with the committed ones (outside CI) |
@@ -414,12 +414,15 @@ macros, and every other size is as in the product.
 with the configuration and SDC of synthesis. After each layout it runs
 `make -C syn pnr-report BUILD=...`, which can also run alone on a finished
 layout and writes `layout_report.log` beside the flow's reports (or into
-`REPORT_DIR`). Every unit is in the layout at the sizes above, kept as its
-own module as in synthesis. Detailed routing runs with four threads
-(`ROUTE_JOBS`, or `JOBS` when that is lower) because the router's memory
-grows with its threads, and every other step runs with `JOBS`, which is the
-number of cores unless given. Four threads did not keep the router within
-the machine's memory in two runs (Known issues, item 3).
+`REPORT_DIR`). The loop stops at the first build whose layout or report
+fails, so the RVTSO build is laid out only when the RVWMO layout passes its
+report. `make -C syn pnr BUILD=RVTSO` lays it out alone. Every unit is in
+the layout at the sizes above, kept as its own module as in synthesis.
+Detailed routing runs with four threads (`ROUTE_JOBS`, or `JOBS` when that
+is lower) because the router's memory grows with its threads, and every
+other step runs with `JOBS`, which is the number of cores unless given.
+Four threads did not keep the router within the machine's memory in two
+runs (below).
 
 The flow's repair steps aim 50 ps past zero setup slack and 20% inside the
 slew and capacitance limits (`SETUP_SLACK_MARGIN`, `SLEW_MARGIN` and
@@ -559,9 +562,12 @@ the clock is ideal and the reference changes nothing, so the synthesis
 figures above hold as they were. The L1D load response inputs and the
 replay request outputs are placed on one edge (`syn/hw_lsu_io.tcl`).
 
-Three layout runs were made, all of the RVWMO build at the sizes above. The
-first, at 40% core utilization and with port delays from the clock port,
-was stopped in clock tree synthesis after the failures above. The second,
+Every layout run was made at the sizes above. The current RTL has not been
+routed, and the RVTSO build has never been routed.
+
+The first three runs were of the RVWMO build. The first, at 40% core
+utilization and with port delays from the clock port, was stopped in clock
+tree synthesis after the failures above. The second,
 at 50% utilization with the fixes above, on commit a4e502f, reached global
 routing, and the detailed router was then killed by the kernel at a peak of
 23.8 GB in its first iteration, with seven threads and a `.ci/run` sharing
@@ -572,8 +578,7 @@ Interface Specification*, at 50% utilization and with four router threads.
 The third run shared the machine with one `.ci/run` from global placement
 to global routing and with another during detailed routing. Its detailed
 router was killed by the kernel at a peak of 23.3 GB after 22 min 53 s, 10%
-into its first iteration. No run has reached the end of detailed routing,
-so `make pnr` has not passed and its report has not run on a routed design.
+into its first iteration.
 
 Two later changes leave the synthesized logic of the third run as it was.
 The move of the issue port cap into the shared module `hw_issue_cap` was
@@ -626,17 +631,18 @@ table below.
 
 A fourth run, of `make pnr` on a clean checkout of commit 1bd7aeb on an
 8-core machine of 24 GiB, routed the RVWMO build in 3.8 hours with the
-default of four threads for every step. Its report failed on WC setup
-(-37.7 ps), on 137 pins over the slew limit at WC (the worst 655.5 ps in
-load pipe 1) and on 99 at BC. Only the end of its output was kept, so its
-other figures are not given. The runs that followed, all at the sizes above
-and through global routing, are given in the table below. Their figures
+default of four threads for every step. It is the only run that reached
+the end of detailed routing. Its report failed on WC setup (-37.7 ps), on
+137 pins over the slew limit at WC (the worst 655.5 ps in load pipe 1) and
+on 99 at BC. Only the end of its output was kept, so its
+other figures are not given. The global route figures of commit 1bd7aeb
+and of the runs after it are given in the table below. Their figures
 were read from the flow's global route report (`5_global_route.rpt`), which
 times the propagated clock with global route parasitics at WC.
 
 | Run | Worst setup slack, WC, RVWMO | Worst setup slack, WC, RVTSO | Pins over the slew limit | Path of the worst slack |
 |---|---|---|---|---|
-| Commit 1bd7aeb | not run | -93.5 ps | 106, on two constant nets | `l1d_ld_rsp_i` to `replay_rob_id_o` |
+| Commit 1bd7aeb | routed (above), global route figure not kept | -93.5 ps | 106, on two constant nets | `l1d_ld_rsp_i` to `replay_rob_id_o` |
 | RTL of commit 67359dc with the units flattened in synthesis, a change not kept | -180.1 ps | -255.9 ps | none | `l1d_ld_rsp_valid_i` or `l1d_ld_rsp_i` to `replay_rob_id_o` |
 | Commit a83073c | -93.8 ps | -87.5 ps | none | `l1d_ld_rsp_i` to `replay_rob_id_o` |
 | Commit f6a30ff | -85.2 ps | -1.7 ps | none | `rob_head_id_i` to `replay_rob_id_o` (RVWMO), `dtlb_rsp_i` to the searched flag of an LQ entry (RVTSO) |
@@ -660,8 +666,7 @@ threads, was killed by the kernel at a peak of 23.4 GB of its own after
 8 min 54 s of its first iteration, 20% through it. The same global route with two router threads
 reached 10% of that iteration at 6.2 GB in 3 min 53 s and was then stopped
 to free the machine, so the memory of two threads over a whole run is not
-known. No run after commit 1bd7aeb was routed, so the routed figures of the
-current RTL are not known.
+known.
 
 `make gls` was run on the synthesized netlist of the third run (RTL of
 commit f1db6e4), with the testbench and RTL model of commit a2e3fbd, and
