@@ -567,11 +567,11 @@ routed, and the RVTSO build has never been routed.
 
 The first three runs were of the RVWMO build. The first, at 40% core
 utilization and with port delays from the clock port, was stopped in clock
-tree synthesis after the failures above. The second,
-at 50% utilization with the fixes above, on commit a4e502f, reached global
-routing, and the detailed router was then killed by the kernel at a peak of
-23.8 GB in its first iteration, with seven threads and a `.ci/run` sharing
-the machine. The third ran `make pnr` on commit f1db6e4, with the prepared
+tree synthesis after the failures above. The second, at 50% utilization
+with the fixes above, on commit a4e502f, reached global routing, and the
+detailed router was then killed by the kernel at a peak of 23.8 GB in its
+first iteration, with seven threads and a `.ci/run` sharing the machine.
+The third ran `make pnr` on commit f1db6e4, with the prepared
 S3 request, the issue port cap, the RVTSO window slots, the head operation
 address fix and the port budgets of Section 3.6 of the *Headway-LSU
 Interface Specification*, at 50% utilization and with four router threads.
@@ -634,11 +634,11 @@ A fourth run, of `make pnr` on a clean checkout of commit 1bd7aeb on an
 default of four threads for every step. It is the only run that reached
 the end of detailed routing. Its report failed on WC setup (-37.7 ps), on
 137 pins over the slew limit at WC (the worst 655.5 ps in load pipe 1) and
-on 99 at BC. Only the end of its output was kept, so its
-other figures are not given. The global route figures of commit 1bd7aeb
-and of the runs after it are given in the table below. Their figures
-were read from the flow's global route report (`5_global_route.rpt`), which
-times the propagated clock with global route parasitics at WC.
+on 99 at BC. Only the end of its output was kept, so its other figures are
+not given. The global route figures of commit 1bd7aeb and of the runs after
+it are given in the table below. Their figures were read from the flow's
+global route report (`5_global_route.rpt`), which times the propagated
+clock with global route parasitics at WC.
 
 | Run | Worst setup slack, WC, RVWMO | Worst setup slack, WC, RVTSO | Pins over the slew limit | Path of the worst slack |
 |---|---|---|---|---|
@@ -663,10 +663,10 @@ capacitance or fanout violation.
 The RVTSO run of commit 1bd7aeb had the flow settings of that commit and
 shared the machine with another layout. Its detailed router, with four
 threads, was killed by the kernel at a peak of 23.4 GB of its own after
-8 min 54 s of its first iteration, 20% through it. The same global route with two router threads
-reached 10% of that iteration at 6.2 GB in 3 min 53 s and was then stopped
-to free the machine, so the memory of two threads over a whole run is not
-known.
+8 min 54 s of its first iteration, 20% through it. The same global route
+with two router threads reached 10% of that iteration at 6.2 GB in 3 min
+53 s and was then stopped to free the machine, so the memory of two threads
+over a whole run is not known.
 
 `make gls` was run on the synthesized netlist of the third run (RTL of
 commit f1db6e4), with the testbench and RTL model of commit a2e3fbd, and
